@@ -1,0 +1,1 @@
+-f rtl/prim/hv_prim.f

@@ -1,0 +1,4 @@
+rtl/prim/hv_prim_pkg.sv
+rtl/prim/hv_ram_1r1w.sv
+rtl/prim/hv_fifo.sv
+rtl/prim/hv_skid_buf.sv
