@@ -1,5 +1,7 @@
 // One hv_fifo against a queue model, driven through fill, drain, random and streaming phases
-module tb_fifo_lane #(
+module tb_fifo_lane
+  import tb_prim_pkg::*;
+#(
     parameter int unsigned WIDTH = 16,
     parameter int unsigned DEPTH = 8,
     parameter int unsigned PHASE_CYCLES = 500
@@ -36,18 +38,6 @@ module tb_fifo_lane #(
       .count    (count)
   );
 
-  function automatic bit chance(int unsigned percent);
-    return $urandom_range(99, 0) < percent;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int offset = 0; offset < WIDTH; offset += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-
   // Stimulus, between clock edges
   int unsigned cycle = 0;
   int unsigned push_percent;
@@ -82,7 +72,7 @@ module tb_fifo_lane #(
       pop  = !empty && chance(pop_percent);
       push = (!full || pop) && chance(push_percent);
     end
-    push_data = random_word();
+    push_data = WIDTH'(random_bits(WIDTH));
   end
 
   // Scoreboard

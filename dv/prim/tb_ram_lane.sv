@@ -1,5 +1,7 @@
 // One hv_ram_1r1w against an array model, with reads of the address being written
-module tb_ram_lane #(
+module tb_ram_lane
+  import tb_prim_pkg::*;
+#(
     parameter int unsigned DEPTH = 24,
     parameter int unsigned WIDTH = 12
 ) (
@@ -33,25 +35,13 @@ module tb_ram_lane #(
       .read_data    (read_data)
   );
 
-  function automatic bit chance(int unsigned percent);
-    return $urandom_range(99, 0) < percent;
-  endfunction
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int offset = 0; offset < WIDTH; offset += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
-  endfunction
-
   // Stimulus: a quarter of the cycles with both ports read the address being written
   always @(negedge clk) begin
     write_enable = rst_n && chance(60);
     read_enable = rst_n && chance(60);
     write_address = ADDRESS_WIDTH'($urandom_range(DEPTH - 1, 0));
     read_address = chance(25) ? write_address : ADDRESS_WIDTH'($urandom_range(DEPTH - 1, 0));
-    write_data = random_word();
+    write_data = WIDTH'(random_bits(WIDTH));
   end
 
   // Scoreboard: read data is checked every cycle, so a word that is not held shows too

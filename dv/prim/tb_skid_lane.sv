@@ -1,5 +1,7 @@
 // One hv_skid_buf against a queue model, with random valid and backpressure
-module tb_skid_lane #(
+module tb_skid_lane
+  import tb_prim_pkg::*;
+#(
     parameter int unsigned WIDTH = 16,
     parameter int unsigned PHASE_CYCLES = 500
 ) (
@@ -29,10 +31,6 @@ module tb_skid_lane #(
       .out_data (out_data)
   );
 
-  function automatic bit chance(int unsigned percent);
-    return $urandom_range(99, 0) < percent;
-  endfunction
-
   // Stimulus: the source holds a beat until it is taken, as AXI-Stream requires
   int unsigned cycle = 0;
   bit streaming;
@@ -43,7 +41,7 @@ module tb_skid_lane #(
     streaming = (cycle / PHASE_CYCLES) % 2 == 1;
     if (!rst_n || !in_valid || taken) begin
       in_valid = streaming || chance(60);
-      in_data  = WIDTH'($urandom);
+      in_data  = WIDTH'(random_bits(WIDTH));
     end
     out_ready = streaming || chance(60);
   end
