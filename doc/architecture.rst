@@ -1,0 +1,177 @@
+Helvellyn-FEC architecture
+==========================
+
+Helvellyn-FEC is the inner FEC of a D-band backhaul modem. It encodes and
+decodes a spatially coupled LDPC convolutional code at one slot of 144 symbols
+per cycle, 46.08 Gb/s coded at 320 MHz. The decoder is the pipeline decoder of
+"LDPC convolutional codes from permutation polynomials" (section IV-B): twelve
+identical stages, each holding a window of slots and running one layered
+min-sum iteration over it. Frames are terminated and decoded on their own, so
+frames of different profiles follow each other through the stages with no
+flush. This page explains how the block is built. What is visible at the
+ports, and the exact arithmetic, are in the interface specification.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   APB4 ──► hv_regs ◄──────── counter events ─────────────────────────────┐
+              │  two table banks, commit, compiled profiles              │
+              │ table ports, bank stamps                                 │
+   enc_desc ─►├──────────────┐                                           │
+   enc_in ───►│          hv_encoder ─────────────────────────────► enc_out
+              │                                                          │
+   dec_desc ─►hv_frame_sched ── advance, tags, frame records             │
+              │        ▲ credit                                          │
+   llr_in ───►hv_llr_ingress ─► hv_stage x 12 ─► hv_syndrome ─► hv_egress ─► dec_out
+                 │  channel hard decisions ───────────▲
+                 └─────────────────────────────────────┘
+
+Every unit boundary is a SystemVerilog interface with modports
+(``rtl/hv_*_if.sv``), and every unit shares the formats of ``rtl/hv_pkg.sv``.
+The top level ``hv_fec_top`` has flat ports only.
+
+Code format in short
+--------------------
+
+A profile with check degree K splits a slot into K columns of delta = 144/K
+lanes. Each column has one edge into each of three check rows, with its own
+rotation and its own delay per row. Sharing one delay among the columns of a
+lane group would have been cheaper in the window, but it caps the distance of
+the K = 24 code at 8 (one group's 24 symbols in one slot then meet only 18
+checks), so every column has three delays. Parity column i is the last column
+of lane group 3 + i, and its row-i delay is 0, so the encoder computes each
+parity column from known symbols without solving equations.
+
+The commit rules (spacing of 12 between a column's delays, three different
+residues modulo 4, and only 0 in residue 0) exist for the decoder's window
+banks and its eight-advance read-to-write-back loop, as explained below.
+
+Decoder pipeline and advance
+----------------------------
+
+The decoder from ingress to egress is one lockstep pipeline. One signal,
+advance, moves every stage forward by one slot. ``hv_frame_sched`` computes it
+one cycle ahead from registered state only (the ingress buffer, its own frame
+state and the egress credit), and every unit registers its own copy, so the
+copies are equal and the fan-out is spread over many flops. Every pipeline
+register and RAM access in the chain is qualified by the local copy.
+
+Inside a frame the chain advances only with an LLR slot or a pad slot, because
+the window taps count slots. Between frames it always advances, with the next
+frame's first slot if one is waiting and its record is ready, or with an empty
+slot otherwise. That way a finished frame always drains out, even while the
+next descriptor is late or an invalid frame's slots are being discarded. An
+invalid descriptor's error frame rides in an empty slot as a marker, so it
+leaves in order without a side path.
+
+The egress grants credit while its output FIFO can take every beat that can
+still arrive, so a stalled framer stops the chain cleanly in any position.
+Decoding depends only on the sequence of slots, never on timing.
+
+Frame records and tags
+----------------------
+
+``hv_frame_sched`` prepares each descriptor before launch: it looks the profile
+up in the bank stamped on the descriptor, validates it, and computes D, B and
+the first forced information position with a restoring division. The finished
+frame record is a copy, so a commit never affects frames already prepared. The
+record rides with the frame's first slot through every stage to the syndrome
+unit and the egress. Every slot carries a small tag (frame slot or empty,
+first, last, slot index, error marker and the tlast flags).
+
+Stage
+-----
+
+A stage advances one slot at a time. When slot x of a frame enters, the stage
+writes it into its window and processes check slot x of that frame. For each
+row j and column k it reads the column's lanes at slot x - e(j, k), rotates
+them into check order, forms v2c from the posterior and the previous stage's
+check-to-variable message, runs offset min-sum per check, and writes back the
+updated posterior eight advances after the read. A tap that falls before the
+frame's first slot reads as zero with full confidence and is not written back.
+The slot at age WINDOW leaves for the next stage, together with the stage's
+check record of check slot x, which the next stage needs when it processes the
+same check.
+
+Posteriors are kept in natural order in the window. Every tap therefore
+rotates after its read and rotates back before its write-back. This costs a
+second rotator per row, and in exchange no slot ever carries the rotation of
+its last tap, which near a frame's end would depend on which taps ran.
+
+Three rows of one check slot never touch the same variable, because a column's
+three delays differ, and the spacing rule puts two touches of a variable at
+least 12 slots apart while the loop from read to write-back takes 8 advances.
+So every read sees the previous update, and the stage equals a sequential
+decoder that runs check slots 0 to N - 1 in order.
+
+A frame's profile record arrives with its first slot. The stage keeps at most
+four records. The entering slot's frame always uses the newest, the record is
+copied out with the frame's first slot when that slot leaves, and the entry is
+freed once that has happened and the frame's last write-back is done. A record
+thus lives max(N + 8, W) advances, and four entries are enough for frames of
+32 slots or more.
+
+Window memory
+-------------
+
+The window holds W = 76 slots of 8-bit posteriors (44 in the layout build).
+It is split by slot address modulo 4 into four banks, and each bank by lane
+into parts whose lanes belong to one column for every K (boundaries at lanes
+0, 6, 8, 12, 16, 18 and 24 of each lane group). Every part of every residue is
+its own 1R1W memory with its own address.
+
+At advance g the tap of row j and column k reads slot g - e in residue
+(g - e) mod 4, the exit reads slot g - W in residue g mod 4, and each write-back
+lands eight advances after its read, in the residue of its slot. The entering
+slot is written exactly once, eight advances after it enters, through the
+delay-0 pipeline: updated if its column has a delay-0 tap, unchanged if not.
+A column's three delays fall in three different residues, and only delay 0 may
+be in residue 0, which the exit read and the entry write use. So every part
+does at most one read and one write per advance. All reads of one advance
+belong to the entering slot's profile and all writes to the profile of the
+slot eight advances earlier, so this also holds across a profile change.
+
+The exit read of a slot at age W = 76 comes after its last write-back, which
+is at most 63 + 8 advances after entry.
+
+Memories
+--------
+
+=========================  =========  ============================================
+memory                     per        organization
+=========================  =========  ============================================
+window                     stage      4 residues x 36 parts, 19 slots deep, 87.6 kbit
+check records              stage      1R1W, one record of 1,584 bits per slot, W deep
+channel hard decisions     decoder    1R1W delay line beside the chain, 144 bits wide
+tables                     hv_regs    two banks of eight 32-word profiles
+compiled profiles          hv_regs    flops, read by the two table ports
+encoder history            encoder    last 63 slots of the frame being encoded
+=========================  =========  ============================================
+
+All memories sit behind ``hv_ram_1r1w``, which builds arrays of more than
+4,096 bits from the PDK's 1R1W register-file macros and smaller ones from
+flops.
+
+Encoder
+-------
+
+The encoder takes a descriptor and exactly one packet of information beats,
+including a single ignored beat for a frame without information, so an
+invalid descriptor can always be skipped by discarding through the next tlast.
+For each slot it places k_slot information bits from a 128-bit gearbox, with
+zeros at forced positions, and computes parity column i from row i as the XOR
+of the rotated symbols of every other column at their delays. Nonzero delays
+are at least 12, so the recursion has slack and the datapath is pipelined at
+one slot per cycle.
+
+Tables and commit
+-----------------
+
+Software writes the inactive bank over APB and sets commit. Once no queued or
+prepared descriptor still carries that bank's stamp, the commit engine walks
+the bank, reduces every mother delay modulo M with a restoring remainder,
+checks the rules and, on success, swaps the bank in. Each descriptor is
+stamped with the active bank as it is accepted, so which table a frame uses
+depends only on the order of the commit and the descriptor, never on stalls.

@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through it:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and the budgets. Every fault below was shown with a failing
+case, and the plan was fixed before the RTL was written. The last column names
+the test or run that covers each case. A case whose test has not landed yet
+says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - An invalid descriptor (S too large) consumed no LLR slots, so the next
+       descriptor took the invalid frame's slots and every later frame was
+       shifted and mislabelled. An early or missing tlast did the same, and the
+       encoder had the same fault on info beats.
+     - high
+     - Resynchronize on tlast. An invalid descriptor discards slots or info
+       beats through the next tlast, an early tlast pads the frame to N, and a
+       missing tlast ends the frame at N and discards through the next tlast.
+     - Scheduler testbench (``make test-sched``): random invalid descriptors,
+       early and missing tlast under random stalls. Top-level error test not
+       landed yet.
+   * - 2
+     - K = 6, M = 40, N = 256, group delays 0, 13 and 26: slot 250 is touched
+       only by row 0, because rows 1 and 2 fall beyond slot 255. A stage that
+       assumed the last row's rotation misplaced its lanes, and noiseless
+       frames came out uncorrectable.
+     - high
+     - Posteriors are kept in natural order in the window. Every tap rotates
+       after its read and rotates back before its write-back, so no stored
+       rotation exists.
+     - Stage testbench (``make test-stage``): noiseless frames of every
+       profile with N from m_s + 1 upward, zero syndrome after twelve stages.
+   * - 3
+     - The entry stream wrote word w + 2 in the same advance as the delay-0
+       write-back of word w in every parity group. Skipping the entry write
+       instead collided across a profile change.
+     - high
+     - One write stream for the entry: every slot is written once, eight
+       advances after entry, through the delay-0 pipeline, updated or not. The
+       window is banked by slot residue modulo 4, so a bank sees at most one
+       read and one write per advance.
+     - Window bank checker in the stage testbench, with back-to-back frames
+       whose columns alternate between having and lacking a delay-0 tap.
+   * - 4
+     - After a commit with the encoder idle the old bank stayed locked for
+       ever. A descriptor queued during a commit used a table that depended on
+       stalls.
+     - high
+     - Each descriptor is stamped with the active bank when it is accepted and
+       its record is built from that bank. A bank is free once no queued or
+       prepared descriptor carries its stamp.
+     - Register self-test (``make test-regs``): commit waits for the stamp,
+       locked writes refused. Top-level commit tests not landed yet.
+   * - 5
+     - With the profile record pushed to the next stage when a frame's first
+       slot entered a stage, back-to-back 32-slot frames needed six record
+       entries against four.
+     - medium
+     - The record travels with the frame's first slot as it leaves a stage, so
+       a stage holds it for max(N + 8, W) advances and four entries suffice.
+     - Stage testbench: back-to-back 32-slot frames of alternating profiles
+       through twelve stages, record-queue overflow assertion.
+   * - 6
+     - A 40-cycle LLR gap inside frame B delayed frame A's output by 40 cycles
+       although A's input was continuous.
+     - medium
+     - Inherent to a pipeline decoder whose chain moves with its input. The
+       specification states the latency with the LLR stream continuous within
+       frames and the output ready, and each stall cycle adds one cycle.
+     - Top-level latency test, not landed yet.
+   * - 7
+     - A frame of one beat (B <= 128) must carry the status and so waits for
+       slot N - 1. Its first-beat latency was above the formula.
+     - low
+     - Latency is defined from the last accepted LLR slot to the tlast beat.
+       The first-beat figure applies only to B > 128.
+     - Top-level latency test with B = 0, B <= 128 and B > 128, not landed
+       yet.
+   * - 8
+     - At 48 symbols and the smallest legal memory the twelve-stage block is
+       still far past the 40,000-cell limit of one layout run.
+     - medium
+     - The layout runs at 48 symbols and reduced memory unit by unit, one
+       ``hv_stage`` alone and the other units separately, from one config and
+       SDC.
+     - ``make pnr``, not run yet.
+   * - 9
+     - Delays shared by the columns of a lane group cap the K = 24 code's
+       distance at 8. The 24 symbols of one group in one slot meet only 18
+       checks of four symbols each, so a weight-8 information pattern
+       satisfies every check with all parity zero, whatever the rotations.
+     - high
+     - Every column has its own three delays, and every rule applies per
+       column. The window banks are split by lane at the column boundaries of
+       all four K so each part is addressed by its own column.
+     - Profile builder tests (``make test-profiles``) check the rules per
+       column and the GF(2) orthogonality.
+   * - 10
+     - Frames are truncated rather than terminated. With K = 6, M = 64 and
+       group delays 37, 50 and 63, one information bit in slot N - 64 flips
+       parity at N - 27, N - 14 and N - 1 only, whose other checks lie beyond
+       the frame, so two codewords differ in four symbols.
+     - high
+     - The profile builder measures the weight of codewords started near the
+       frame end and rejects tables whose frame-end minimum is below its
+       threshold, preferring delays well below M - 1.
+     - Profile builder tests (``make test-profiles``).
+   * - 11
+     - A waiting LLR slot with no frame record ready froze the chain, so a
+       frame already inside never left while the next descriptor waited for
+       its status. Discarding an invalid frame's slots held the chain too.
+     - high
+     - Between frames the decoder advances with empty slots whenever no slot
+       can enter. An error frame travels as a marker in an empty slot, so it
+       keeps its place in order.
+     - Scheduler testbench: the chain advances every cycle between frames
+       that credit allows, including while slots are discarded.
+   * - 12
+     - An invalid encoder descriptor with B = 0 expected no info beats, so the
+       encoder discarded the next frame's packet and shifted every later
+       frame by one.
+     - high
+     - Every encoder descriptor has exactly one info packet ending in tlast.
+       A frame with B = 0 sends one ignored beat.
+     - Encoder tests, not landed yet.

@@ -1,0 +1,515 @@
+Helvellyn-FEC interface specification
+=====================================
+
+Helvellyn-FEC encodes and decodes a spatially coupled LDPC convolutional code
+at one time slot of 144 symbols per clock cycle. The decoder is a pipeline of
+twelve identical stages, each running one layered offset min-sum iteration
+over a window of slots. Frames are terminated and decoded independently, so
+frames of different profiles follow each other through the stages with no
+flush. This page gives everything that is visible at the ports and registers,
+and the exact arithmetic that the decoded bits depend on. A verification
+engineer can build a bit-exact model from it alone.
+
+There is one clock (``clk``) and one synchronous, active-low reset
+(``rst_n``). Sizes below are for the full build. The layout build (define
+``HV_LAYOUT``) uses 48 symbols per slot in three lane groups of 16, a maximum
+memory of 31 and therefore a window of 44 slots. Every formula is written with
+the names of the table in `Build parameters`_ so that it holds for both.
+
+Code format
+-----------
+
+A slot holds Z symbols (Z = 144) in G lane groups of 24 lanes (G = 6). A
+profile has check degree K in {6, 12, 18, 24}. Its slot is split into K
+columns of delta = Z/K lanes, so column k is symbols k*delta to
+k*delta + delta - 1 and every lane group holds K/G whole columns. Every column
+has one edge into each of the three check rows j = 0, 1, 2, so variables have
+degree 3 and checks have degree K.
+
+Entry (j, k) of the code is a delta x delta circulant permutation with rotation
+r(j, k) in [0, delta), delayed by e(j, k) slots. Note that every column has its
+own three delays. Lane d of check row j at slot t is satisfied when
+
+.. code-block:: text
+
+   XOR over k = 0 .. K-1 of  v[t - e(j,k)][k][(d + r(j,k)) mod delta]  = 0
+
+where v[t][k][l] is symbol k*delta + l of slot t, and v[t] is all zero for
+every slot before the frame's first (t < 0).
+
+Parity column i (i = 0, 1, 2) is the last column of lane group G - 3 + i,
+that is column p_i = (K/G) * (G - 2 + i) - 1. Every other column carries
+information. The information bits of a slot are its non-parity symbols in
+ascending symbol order, k_slot = Z - 3*delta of them.
+
+===  =====  ======  =====  ==================
+K    delta  k_slot  rate   parity columns
+===  =====  ======  =====  ==================
+6    24     72      1/2    3, 4, 5
+12   12     108     3/4    7, 9, 11
+18   8      120     5/6    11, 14, 17
+24   6      126     7/8    15, 19, 23
+===  =====  ======  =====  ==================
+
+In the layout build (Z = 48, G = 3) K = 18 is not supported. There delta is 8,
+4 and 2 for K = 6, 12 and 24, and the parity columns are 1, 3, 5 (K = 6),
+3, 7, 11 (K = 12) and 7, 15, 23 (K = 24).
+
+Example. For K = 12 the information bit 0 of a slot is symbol 0 and the
+information bits 72 to 83 are symbols 72 to 83 (column 6). Symbols 84 to 95
+are parity column 0 (column 7), so information bit 84 is symbol 96.
+
+Profiles and rules
+------------------
+
+A profile is one code. Its table entry holds K, a modulus M, a min-sum offset,
+3K mother delays e_M(j, k) of 8 bits and 3K rotations. The delay in use is
+e(j, k) = e_M(j, k) mod M, and the memory of the profile is m_s = M - 1. The
+block reduces the mother delays when a table bank is committed.
+
+A profile must satisfy the following rules. They are checked at commit for
+every enabled profile, in this order, and the number of the first rule that
+fails is reported.
+
+======  =========  ==============================================================
+number  rule       statement
+======  =========  ==============================================================
+1       supported  K is supported by the build, 2 <= M <= MAX_MEMORY + 1, and
+                   r(j, k) < delta for every j < 3 and k < K
+2       parity     for i = 0, 1, 2, e(i, p_i) = 0, and e(j, p_i) != 0 for j != i
+3       spacing    in every column k < K, every nonzero delay is at least 12, and
+                   two nonzero delays of the column differ by at least 12
+4       banking    in every column k < K, the three delays fall in different
+                   residue classes mod 4, and a delay in class 0 must be 0
+======  =========  ==============================================================
+
+Entries with k >= K are ignored. The rules make the decoder's window banks do
+one read and one write per advance, give the read-to-write-back loop of a
+stage its eight advances, and let the encoder compute each parity column from
+known symbols.
+
+Frames and termination
+----------------------
+
+A frame has N slots, 32 <= N <= 4096. Its code is the set of checks at slots 0
+to N - 1, with every symbol before slot 0 zero. Checks at slot N or later are
+not part of the code and are evaluated by neither side.
+
+The last m_s slots are the termination tail and carry zero information. There
+are D = max(N - m_s, 0) data slots. The last S information bits of the data
+slots are shortened: they are zero, they are not carried on the 128-bit
+streams, and the decoder treats them as known. A frame therefore carries
+B = D * k_slot - S user bits. A frame with N <= m_s has D = 0 and carries none.
+
+Information bit b of a frame (0 <= b < D * k_slot) is information bit
+b mod k_slot of slot floor(b / k_slot). An information position of a slot is
+forced when its frame index b is B or more, which covers both the shortened
+bits and every information bit of the tail. Forced positions are zero in the
+codeword and known to the decoder.
+
+Encoder
+-------
+
+The encoder builds slot t (t = 0 .. N-1) by placing information bits b =
+t*k_slot .. t*k_slot + k_slot - 1 into the information positions, with zero at
+every forced position, and then setting each parity column from its own row:
+
+.. code-block:: text
+
+   v[t][p_i][(d + r(i,p_i)) mod delta] =
+       XOR over k != p_i of v[t - e(i,k)][k][(d + r(i,k)) mod delta]
+
+for i = 0, 1, 2 and every lane d. Because e(i, p_i) = 0 and the other two
+delays of every parity column are nonzero, the right side contains only
+information bits of slot t and symbols of earlier slots. Every check at slots
+0 to N - 1 is then satisfied.
+
+Decoder arithmetic
+------------------
+
+The decoder result depends only on the frame's LLRs, its descriptor and its
+profile. It equals the following sequential procedure exactly. Numbers are
+integers, and sat(x, a) limits x to [-a, a].
+
+Channel values. Each LLR is a 5-bit two's complement number, positive meaning
+that 0 is more likely. It is first limited to [-15, 15] (so -16 becomes -15).
+The posterior of symbol s of slot t starts as P[t][s] = sat(L, 15). At a forced
+position it starts as P = 127 instead, whatever the LLR.
+
+Messages. A message has a sign and a 5-bit magnitude (0 to 31). The value of a
+message is the magnitude, negated when the sign is set.
+
+Stages. The decoder runs 12 stages n = 0 .. 11. Stage n processes the check
+slots x = 0, 1, .., N - 1 in this order, and processes all check rows j and
+lanes d of one check slot at the same time (their variables are distinct). For
+check (j, x, d) and each column k:
+
+* The edge's variable is symbol s = k*delta + l of slot y = x - e(j, k), with
+  l = (d + r(j, k)) mod delta.
+* If y < 0 the edge is outside the frame. Its v2c message is sign 0,
+  magnitude 31, and nothing is written back.
+* Otherwise let c_old be the stage's old check-to-variable value for this
+  edge (below). Then D = P[y][s] - c_old, and the v2c message has sign
+  (D < 0) and magnitude min(|D|, 31).
+
+For each check (j, x, d) the K v2c messages give:
+
+* min1, the smallest magnitude, and position, a column k at which it occurs
+  (any of them when several tie, because the result does not depend on it);
+* min2, the smallest magnitude among the other K - 1 edges;
+* parity, the XOR of the K signs;
+* the K v2c signs themselves.
+
+These five fields form the check's record of stage n. The new check-to-variable
+value of edge k is the message with sign parity XOR sign_k and magnitude
+max(m - offset, 0), where m is min2 at k = position and min1 elsewhere, and
+offset is the profile's min-sum offset.
+
+For every edge inside the frame the posterior is then updated as
+P[y][s] = sat(D + c_new, 127), except that a forced position stays at 127.
+
+The old check-to-variable value c_old of stage 0 is zero for every edge. For
+stage n > 0 it is the new value computed from the record of the same check
+(j, x, d) in stage n - 1, that is with the signs, minima, position and parity
+that stage n - 1 stored.
+
+Decisions. After stage 11 the hard decision of each symbol is 1 when its
+posterior is negative and 0 otherwise. The decoded information is the hard
+decisions at information positions 0 to B - 1, in frame order.
+
+Syndrome. The syndrome weight of a frame is the number of checks (j, x, d)
+with x in 0 .. N-1 whose XOR over the hard decisions (with symbols before slot
+0 taken as zero) is 1. A frame with a nonzero weight is uncorrectable. Its
+decoded bits are still delivered.
+
+Corrected counts. The channel hard decision of a symbol is 1 when its
+saturated LLR is negative, and 0 at forced positions. Over the N*Z symbols of
+every decoded frame, a symbol whose channel decision is 1 and final decision is
+0 adds one to CORRECTED_ONES, and one whose channel decision is 0 and final
+decision is 1 adds one to CORRECTED_ZEROS.
+
+Ports
+-----
+
+=====================  =====  ==========  ============================================
+signal                 dir    width       description
+=====================  =====  ==========  ============================================
+clk                    in     1           clock, 320 MHz
+rst_n                  in     1           synchronous reset, active low
+paddr                  in     12          APB4 address
+psel                   in     1           APB4 select
+penable                in     1           APB4 enable
+pwrite                 in     1           APB4 write
+pwdata                 in     32          APB4 write data
+pstrb                  in     4           APB4 write strobes
+pprot                  in     3           APB4 protection, ignored
+prdata                 out    32          APB4 read data
+pready                 out    1           APB4 ready
+pslverr                out    1           APB4 error
+irq                    out    1           interrupt, level, active high
+dec_desc_tvalid        in     1           decoder descriptor
+dec_desc_tready        out    1
+dec_desc_tdata         in     64
+llr_tvalid             in     1           LLR slots
+llr_tready             out    1
+llr_tdata              in     Z*5         symbol s at bits 5s+4 .. 5s
+llr_tlast              in     1           on slot N - 1
+dec_out_tvalid         out    1           decoded information
+dec_out_tready         in     1
+dec_out_tdata          out    128
+dec_out_tlast          out    1           on a frame's last beat
+dec_out_tuser          out    48          frame status on the last beat, zero otherwise
+enc_desc_tvalid        in     1           encoder descriptor
+enc_desc_tready        out    1
+enc_desc_tdata         in     64
+enc_in_tvalid          in     1           information to encode
+enc_in_tready          out    1
+enc_in_tdata           in     128
+enc_in_tlast           in     1           on a frame's last beat
+enc_out_tvalid         out    1           coded slots
+enc_out_tready         in     1
+enc_out_tdata          out    Z           symbol s at bit s
+enc_out_tlast          out    1           on slot N - 1
+enc_out_tuser          out    16          the frame's tag, on every slot
+=====================  =====  ==========  ============================================
+
+All streams follow AXI4-Stream rules: a transfer happens in a cycle with both
+tvalid and tready high, and a source holds tvalid and its data until the
+transfer. The block never makes its tvalid wait for tready. Every stream has
+backpressure at any time.
+
+Descriptors
+~~~~~~~~~~~
+
+Both descriptor streams use one 64-bit format.
+
+=======  ========  ===========================================================
+bits     field     meaning
+=======  ========  ===========================================================
+15:0     TAG       returned with the frame (decoded status, encoder tuser)
+18:16    PROFILE   profile index 0..7 in the bank stamped on the descriptor
+31:19    -         ignored
+44:32    LENGTH    N, slots in the frame
+63:45    SHORTEN   S, shortened information bits
+=======  ========  ===========================================================
+
+A descriptor is invalid when its profile is not enabled in its stamped bank,
+N is outside 32..4096, S > D*k_slot, or S is nonzero in a build without
+shortening. Each descriptor FIFO holds 8 descriptors.
+
+Decoder streams
+~~~~~~~~~~~~~~~
+
+A decoder frame is one descriptor and N LLR slots, the last with
+``llr_tlast``. Slots are matched to descriptors in order. LLR slots may arrive
+before their descriptor, in which case they wait in the input buffer.
+
+The decoded frame is ceil(B/128) beats, or one beat when B = 0. Information bit
+b of the frame is bit b mod 128 of beat floor(b/128). Bits above B in the last
+beat are zero. The last beat has ``dec_out_tlast`` and carries the status in
+``dec_out_tuser``. Other beats have tuser zero. Frames leave in descriptor
+order.
+
+=======  ===============  ===================================================
+bits     field            meaning
+=======  ===============  ===================================================
+15:0     TAG              the descriptor's tag
+16       UNCORRECTABLE    syndrome weight is nonzero
+17       DESC_INVALID     error frame of an invalid descriptor
+18       TLAST_EARLY      llr_tlast came before slot N - 1
+19       TLAST_MISSING    slot N - 1 came without llr_tlast
+23:20    -                zero
+42:24    SYNDROME_WEIGHT  number of unsatisfied checks at slots 0..N-1
+47:43    -                zero
+=======  ===============  ===================================================
+
+Encoder streams
+~~~~~~~~~~~~~~~
+
+An encoder frame is one descriptor and exactly one packet of information beats
+ending with ``enc_in_tlast``. The packet has max(ceil(B/128), 1) beats. A frame
+with B = 0 still sends one beat, which is ignored. Information bit b of the
+frame is bit b mod 128 of beat floor(b/128), and bits above B in the last beat
+are ignored. The encoder emits N coded slots, the last with ``enc_out_tlast``,
+each with the frame's tag in ``enc_out_tuser``. Coded frames leave in descriptor
+order.
+
+Errors
+------
+
+=======================================  =========================================================
+case                                     behavior
+=======================================  =========================================================
+decoder descriptor invalid               LLR slots up to and including the next llr_tlast are
+                                         discarded. A one-beat error frame (tdata zero, tlast,
+                                         TAG and DESC_INVALID set) is emitted in the frame's place
+                                         in order. Counted, interrupt.
+LLR tlast early (slot x < N - 1)         The frame is padded to N slots with zero LLRs and decoded.
+                                         TLAST_EARLY in its status. Counted, interrupt.
+LLR tlast missing on slot N - 1          The frame ends at N. Further slots are discarded up to and
+                                         including the next llr_tlast. TLAST_MISSING in its status.
+                                         Counted, interrupt.
+encoder descriptor invalid               Info beats up to and including the next enc_in_tlast are
+                                         discarded and nothing is emitted. Counted, interrupt.
+encoder info tlast early                 The rest of the frame's information is zero. The frame is
+                                         encoded. Counted, interrupt.
+encoder info tlast missing               The frame is encoded from its first beats, and further
+                                         beats are discarded up to and including the next
+                                         enc_in_tlast. Counted, interrupt.
+frame with nonzero syndrome              Decoded bits are delivered, UNCORRECTABLE is set. Counted.
+commit violating a rule                  Refused, see `Tables and commit`_.
+APB access to an unmapped address,       PSLVERR, no effect. Reads return zero.
+or a write to a locked table bank
+=======================================  =========================================================
+
+A frame with both an early tlast and an invalid descriptor is only an invalid
+descriptor. In the example of an encoder descriptor X with N = 40, m_s = 63
+(so B = 0) followed by Y and Z, the sender sends one ignored beat with tlast
+for X, and the encoder emits Y and Z with their own information.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. A transfer completes with at most
+two wait states. Byte strobes are honored on every writable register and table
+word. Writes to read-only registers have no effect and no error. Counters are
+present only with the statistics option, and their addresses are unmapped
+without it.
+
+=======  ===============  ====  ==========  =================================================
+offset   name             type  reset       fields
+=======  ===============  ====  ==========  =================================================
+0x000    ID               RO    0x48564643  identification
+0x004    BUILD            RO    see below   [7:0] Z, [15:8] MAX_MEMORY, [19:16] stages,
+                                            [20] encoder, [21] statistics, [22] shortening,
+                                            [27:24] supported K (bit 0 K=6 .. bit 3 K=24)
+0x008    CTRL             RW    0x0         [0] COMMIT (write 1 requests a commit, reads as
+                                            pending), [1] CLEAR_COUNTERS (write 1 clears every
+                                            counter, reads 0)
+0x00C    STATUS           RO    0x0         [0] ACTIVE_BANK, [1] COMMIT_PENDING,
+                                            [2] INACTIVE_LOCKED, [3] COMMIT_ERROR,
+                                            [10:8] ERROR_PROFILE, [14:12] ERROR_RULE
+0x010    IRQ_STATUS       W1C   0x0         interrupt sources, see below
+0x014    IRQ_ENABLE       RW    0x1DE       one enable per source
+0x020    DEC_FRAMES       RO    0x0         decoded frames with a valid descriptor
+0x024    DEC_UNCORRECT    RO    0x0         decoded frames with a nonzero syndrome
+0x028    DEC_INVALID      RO    0x0         invalid decoder descriptors
+0x02C    DEC_EARLY        RO    0x0         frames with an early llr_tlast
+0x030    DEC_MISSING      RO    0x0         frames with a missing llr_tlast
+0x034    ENC_FRAMES       RO    0x0         encoded frames
+0x038    ENC_INVALID      RO    0x0         invalid encoder descriptors
+0x03C    ENC_EARLY        RO    0x0         encoder frames with an early enc_in_tlast
+0x040    ENC_MISSING      RO    0x0         encoder frames with a missing enc_in_tlast
+0x044    CORRECTED_ONES   RO    0x0         see `Decoder arithmetic`_
+0x048    CORRECTED_ZEROS  RO    0x0         see `Decoder arithmetic`_
+0x800    TABLE_BANK0      RW                8 profiles of 32 words, profile p at 0x800 + 0x80*p
+0xC00    TABLE_BANK1      RW                8 profiles of 32 words, profile p at 0xC00 + 0x80*p
+=======  ===============  ====  ==========  =================================================
+
+BUILD reads 0x0F7C3F90 in the full build with every option (Z = 144,
+MAX_MEMORY = 63, twelve stages) and 0x0B7C1F30 in the layout build. Counters
+are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
+CLEAR_COUNTERS is not counted.
+
+Interrupt sources, in IRQ_STATUS and IRQ_ENABLE:
+
+===  =================  ===========================================
+bit  source             set when
+===  =================  ===========================================
+0    COMMIT_DONE        a commit succeeded
+1    COMMIT_FAIL        a commit was refused
+2    DEC_INVALID        an invalid decoder descriptor was handled
+3    DEC_EARLY          a decoder frame had an early llr_tlast
+4    DEC_MISSING        a decoder frame had a missing llr_tlast
+5    DEC_UNCORRECTABLE  a decoded frame had a nonzero syndrome
+6    ENC_INVALID        an invalid encoder descriptor was handled
+7    ENC_EARLY          an encoder frame had an early enc_in_tlast
+8    ENC_MISSING        an encoder frame had a missing enc_in_tlast
+===  =================  ===========================================
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing
+1 to a status bit clears it, unless the same source fires in that cycle, in
+which case the bit stays set. Decoder frame events are raised no later than
+the frame's last beat leaves on ``dec_out``.
+
+Profile table words
+~~~~~~~~~~~~~~~~~~~
+
+Each profile takes 32 words. Software writes them into the inactive bank.
+
+==========  ========  ==========================================================
+word        field     bits
+==========  ========  ==========================================================
+0           CFG       [0] ENABLE, [5:4] KSEL (0: K=6, 1: K=12, 2: K=18,
+                      3: K=24), [14:8] MODULUS M, [18:16] OFFSET
+1 .. 18     DELAY     byte 4 + (24j + k) of the profile holds e_M(j, k)
+19 .. 30    ROTATION  entry i = 24j + k in word 19 + floor(i/6), bits
+                      5(i mod 6) + 4 .. 5(i mod 6)
+31          -         unused
+==========  ========  ==========================================================
+
+Table words read back as written. Their contents are undefined after reset.
+
+Tables and commit
+-----------------
+
+There are two table banks. One is active, and descriptors use it. Software
+writes the other one and then writes CTRL.COMMIT. The block then waits until
+no queued or prepared descriptor, in either descriptor FIFO, still carries the
+inactive bank's stamp, reduces the mother delays modulo M and checks every
+enabled profile against the rules. A commit completes within 4,096 cycles once
+the bank is free.
+
+* On success the committed bank becomes active, COMMIT_ERROR is cleared and
+  COMMIT_DONE is raised.
+* On failure the active bank is unchanged, COMMIT_ERROR is set,
+  ERROR_PROFILE and ERROR_RULE name the lowest failing profile and its first
+  failing rule, and COMMIT_FAIL is raised.
+
+Either way COMMIT_PENDING then clears.
+
+A descriptor is stamped with the bank that STATUS.ACTIVE_BANK shows in the
+cycle in which it is accepted, and its frame uses that bank's profile as it was
+committed, however long it waits. A commit changes ACTIVE_BANK in the cycle
+after it completes, so a descriptor accepted while the commit is pending still
+uses the old bank. Software that needs a frame to use the new bank sends its
+descriptor after COMMIT_PENDING has cleared. Frames in flight keep their
+parameters.
+
+A table bank is locked while it is active, while a commit of it is pending,
+and while a queued or prepared descriptor carries its stamp
+(STATUS.INACTIVE_LOCKED shows this for the inactive bank). A write to a locked
+bank returns PSLVERR and changes nothing. The old bank therefore becomes
+writable as soon as the descriptors that name it have been prepared, and at
+once when the descriptor FIFOs are empty. A write of CTRL.COMMIT while a
+commit is pending has no further effect. After reset bank 0 is active and no
+profile is enabled in either bank, so every descriptor is invalid until a
+commit succeeds.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in the
+cycle in which it is first sampled low, every tready and tvalid output of the
+block is low, ``pready`` and ``irq`` are low, and no port accepts a transfer.
+Reset drops every frame in flight and every queued descriptor, empties all
+buffers, clears the counters and interrupt status, makes bank 0 active and
+disables every profile. From the first cycle in which ``rst_n`` is high the
+block may accept transfers on every port. There is one clock domain, so this
+reset is the only one.
+
+Latency and throughput
+----------------------
+
+The decoder is one lockstep pipeline that moves forward by one slot per
+advance. It advances with a valid slot whenever an LLR slot is available, and
+between frames it advances with empty slots so that frames inside drain out.
+Inside a frame it waits for the next LLR slot. It does not advance when the
+output FIFO lacks room for the beats that could result. Decoding depends only
+on the order of slots, so stalls change latency and never results.
+
+The decoder latency is the number of cycles from the cycle in which a frame's
+slot N - 1 is accepted on ``llr_*`` to the first cycle in which its tlast beat
+is valid on ``dec_out_*``. With the LLR stream continuous within frames and
+``dec_out_tready`` high it is, for every profile and every frame (including
+frames of one beat),
+
+.. code-block:: text
+
+   L = INGRESS_LATENCY + 12 * (WINDOW + 4) + SYNDROME_LATENCY + EGRESS_LATENCY
+     = 4 + 12 * 80 + 6 + 6 = 976 cycles          (layout build: 592)
+
+Each cycle in which the decoder does not advance adds one cycle. The internal
+signal ``advance`` of ``hv_fec_top`` is high in every cycle in which the
+decoder advances, and a testbench may observe it. With the output FIFO empty
+ahead of the tlast beat, L minus the number of cycles between the two events
+in which ``advance`` was low equals the formula. For frames with B > 128 the
+first beat is valid L + 1 cycles after slot 0 is accepted, under the same
+conditions.
+
+With descriptors queued ahead, frames back to back and the output always
+ready, the decoder accepts an LLR slot in at least 98% of cycles. The encoder
+emits one coded slot per cycle while its input and output allow. With
+``enc_out_tready`` high, coded slot t is valid ENCODER_LATENCY = 4 cycles after
+the cycle in which the info beat that completes slot t's information is
+accepted, and a tail slot one cycle after the slot before it.
+
+Build parameters
+----------------
+
+=============  ========  ========  ==============================================
+parameter      full      layout    meaning
+=============  ========  ========  ==============================================
+Z              144       48        symbols per slot
+G              6         3         lane groups
+MAX_MEMORY     63        31        largest m_s
+WINDOW         76        44        slots held per stage, 4*floor((MAX_MEMORY+16)/4)
+STAGES         12        12        decoder stages
+ENCODER_EN     1         1         encoder present
+STATS_EN       1         1         statistics counters present
+SHORTENING_EN  1         1         shortening supported
+=============  ========  ========  ==============================================
+
+The options are parameters of ``hv_fec_top``. Without the encoder its ports
+are tied off (tready and tvalid low). Without statistics counters the
+counter registers are unmapped and CORRECTED counting is removed.

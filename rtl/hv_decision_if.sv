@@ -1,0 +1,19 @@
+// Hard decisions of one slot from the syndrome unit to the egress
+interface hv_decision_if;
+  import hv_pkg::*;
+
+  slot_tag_t tag;
+  logic [SLOT_SYMBOLS-1:0] hard;
+  logic record_valid;
+  frame_record_t record;
+  logic [WEIGHT_W-1:0] syndrome_weight;
+
+  modport source(
+      output tag,
+      output hard,
+      output record_valid,
+      output record,
+      output syndrome_weight
+  );
+  modport sink(input tag, input hard, input record_valid, input record, input syndrome_weight);
+endinterface
