@@ -1,0 +1,2 @@
+-f dv/enc/enc_rtl.f
+dv/enc/tb_enc.sv
