@@ -1,0 +1,1063 @@
+// Directed self-check of the register file
+
+module tb_regs;
+  import hv_pkg::*;
+
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned TIMEOUT_CYCLES = 100000;
+  localparam int unsigned COMMIT_LIMIT = 4096;
+  localparam int unsigned MAX_WAIT_STATES = 2;
+  localparam int unsigned UNITS = 2;
+  localparam int unsigned FULL = 0;
+  localparam int unsigned MINIMAL = 1;
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TABLE = 12'h800;
+  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned CORRECTED_ONES = 9;
+  localparam int unsigned CORRECTED_ZEROS = 10;
+  localparam logic [APB_DATA_W-1:0] COUNTER_MAX = 32'hFFFF_FFFF;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
+`ifdef HV_LAYOUT
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0B7C_1F30;
+`else
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0F7C_3F90;
+`endif
+  localparam logic [APB_DATA_W-1:0] OPTION_BITS = 32'h0070_0000;
+  localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
+  localparam logic [APB_DATA_W-1:0] CTRL_CLEAR_COUNTERS = 32'h2;
+  localparam logic [APB_DATA_W-1:0] STATUS_ACTIVE_BANK = 32'h1;
+  localparam logic [APB_DATA_W-1:0] STATUS_PENDING = 32'h2;
+  localparam logic [APB_DATA_W-1:0] STATUS_INACTIVE_LOCKED = 32'h4;
+  localparam logic [APB_DATA_W-1:0] STATUS_COMMIT_ERROR = 32'h8;
+  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
+  localparam logic [APB_DATA_W-1:0] IRQ_ALL = 32'h1FF;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_COMMIT_DONE = 0;
+  localparam int unsigned IRQ_COMMIT_FAIL = 1;
+  localparam int unsigned IRQ_DEC_INVALID = 2;
+  localparam int unsigned IRQ_DEC_UNCORRECTABLE = 5;
+
+  // Table words
+  localparam int unsigned CFG_WORD = 0;
+  localparam int unsigned DELAY_FIRST_WORD = 1;
+  localparam int unsigned ROTATION_FIRST_WORD = 19;
+  localparam int unsigned ROTATIONS_PER_WORD = 6;
+  localparam int unsigned UNUSED_WORD = 31;
+
+  // Legal delay pattern: one zero and two nonzero delays per column, or three nonzero
+  localparam int unsigned FIRST_DELAY = 13;
+  localparam int unsigned SECOND_DELAY = 26;
+  localparam int unsigned THIRD_DELAY = 39;
+  localparam int unsigned INFO_COLUMN = 2;
+
+  typedef struct {
+    bit enable;
+    int ksel;
+    int modulus;
+    int offset;
+    int mother[ROWS][MAX_COLUMNS];
+    int rotation[ROWS][MAX_COLUMNS];
+  } profile_image_t;
+
+  typedef profile_image_t bank_image_t[PROFILES];
+
+  logic clk;
+  logic rst_n;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic penable;
+  logic pwrite;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic psel[UNITS];
+  logic [APB_DATA_W-1:0] prdata[UNITS];
+  logic pready[UNITS];
+  logic pslverr[UNITS];
+  logic irq[UNITS];
+
+  hv_table_if dec_table ();
+  hv_table_if enc_table ();
+  hv_bank_if dec_bank ();
+  hv_bank_if enc_bank ();
+  hv_event_if dec_events ();
+  hv_event_if corrected_events ();
+  hv_event_if enc_events ();
+
+  hv_table_if minimal_dec_table ();
+  hv_table_if minimal_enc_table ();
+  hv_bank_if minimal_dec_bank ();
+  hv_bank_if minimal_enc_bank ();
+  hv_event_if minimal_dec_events ();
+  hv_event_if minimal_corrected_events ();
+  hv_event_if minimal_enc_events ();
+
+  // Every option, and none
+  hv_regs #(
+      .ENCODER_EN(1),
+      .STATS_EN(1),
+      .SHORTENING_EN(1)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel[FULL]),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata[FULL]),
+      .pready(pready[FULL]),
+      .pslverr(pslverr[FULL]),
+      .irq(irq[FULL]),
+      .dec_table(dec_table),
+      .enc_table(enc_table),
+      .dec_bank(dec_bank),
+      .enc_bank(enc_bank),
+      .dec_events(dec_events),
+      .corrected_events(corrected_events),
+      .enc_events(enc_events)
+  );
+
+  hv_regs #(
+      .ENCODER_EN(0),
+      .STATS_EN(0),
+      .SHORTENING_EN(0)
+  ) dut_minimal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel[MINIMAL]),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata[MINIMAL]),
+      .pready(pready[MINIMAL]),
+      .pslverr(pslverr[MINIMAL]),
+      .irq(irq[MINIMAL]),
+      .dec_table(minimal_dec_table),
+      .enc_table(minimal_enc_table),
+      .dec_bank(minimal_dec_bank),
+      .enc_bank(minimal_enc_bank),
+      .dec_events(minimal_dec_events),
+      .corrected_events(minimal_corrected_events),
+      .enc_events(minimal_enc_events)
+  );
+
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned cycle;
+  int unsigned wait_states_seen[2][2];
+  logic [APB_DATA_W-1:0] shadow[BANKS][PROFILES][PROFILE_WORDS];
+  logic [APB_DATA_W-1:0] expected_count[COUNTERS];
+  int unsigned last_commit_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $fatal(1, "timeout after %0d cycles", TIMEOUT_CYCLES);
+  end
+
+  // Checks
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("ERROR at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Code arithmetic from the specification
+  function automatic int columns_of_ksel(int ksel);
+    return 6 * (ksel + 1);
+  endfunction
+
+  function automatic int delta_of_ksel(int ksel);
+    return SLOT_SYMBOLS / columns_of_ksel(ksel);
+  endfunction
+
+  function automatic bit supported(int ksel);
+    return SLOT_SYMBOLS % columns_of_ksel(ksel) == 0 && columns_of_ksel(ksel) % LANE_GROUPS == 0;
+  endfunction
+
+  function automatic int parity_of(int ksel, int row);
+    return (columns_of_ksel(ksel) / LANE_GROUPS) * (LANE_GROUPS - 2 + row) - 1;
+  endfunction
+
+  function automatic int parity_row_of(int ksel, int column);
+    for (int row = 0; row < ROWS; row++) begin
+      if (parity_of(ksel, row) == column) return row;
+    end
+    return -1;
+  endfunction
+
+  // APB master
+  task automatic apb_transfer(input int unit, input bit write, input logic [APB_ADDR_W-1:0] address,
+                              input logic [APB_DATA_W-1:0] data, input logic [3:0] strobe,
+                              output logic [APB_DATA_W-1:0] read_data, output logic error);
+    int waits;
+    @(negedge clk);
+    psel[unit] = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobe : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready[unit]) begin
+      waits++;
+      if (waits > MAX_WAIT_STATES) begin
+        check(0, $sformatf("more than %0d wait states at 0x%03h", MAX_WAIT_STATES, address));
+        break;
+      end
+      @(negedge clk);
+    end
+    read_data = prdata[unit];
+    error = pslverr[unit];
+    if (waits > wait_states_seen[address[APB_ADDR_W-1]][write]) begin
+      wait_states_seen[address[APB_ADDR_W-1]][write] = waits;
+    end
+    @(posedge clk);
+    psel[unit] <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_word(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data,
+                            input logic [3:0] strobe = 4'hF, input bit expect_error = 0,
+                            input int unit = FULL);
+    logic [APB_DATA_W-1:0] read_data;
+    logic error;
+    apb_transfer(unit, 1'b1, address, data, strobe, read_data, error);
+    check(error == expect_error, $sformatf(
+          "write 0x%03h: pslverr %0b, expected %0b", address, error, expect_error));
+    check(read_data == '0, $sformatf("write 0x%03h: prdata 0x%08h", address, read_data));
+  endtask
+
+  task automatic read_word(input logic [APB_ADDR_W-1:0] address,
+                           output logic [APB_DATA_W-1:0] read_data, input bit expect_error = 0,
+                           input int unit = FULL);
+    logic error;
+    apb_transfer(unit, 1'b0, address, '0, '0, read_data, error);
+    check(error == expect_error, $sformatf(
+          "read 0x%03h: pslverr %0b, expected %0b", address, error, expect_error));
+  endtask
+
+  task automatic expect_word(input logic [APB_ADDR_W-1:0] address,
+                             input logic [APB_DATA_W-1:0] expected, input bit expect_error = 0,
+                             input int unit = FULL);
+    logic [APB_DATA_W-1:0] read_data;
+    read_word(address, read_data, expect_error, unit);
+    check(read_data === expected, $sformatf(
+          "read 0x%03h: 0x%08h, expected 0x%08h", address, read_data, expected));
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] table_address(int bank, int profile, int word);
+    return ADDR_TABLE + APB_ADDR_W'(bank * 'h400 + profile * 'h80 + word * 4);
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] counter_address(int counter);
+    return ADDR_COUNTERS + APB_ADDR_W'(counter * 4);
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] status_error(int profile, int rule);
+    return STATUS_COMMIT_ERROR | APB_DATA_W'(profile << 8) | APB_DATA_W'(rule << 12);
+  endfunction
+
+  task automatic write_table(int bank, int profile, int word, logic [APB_DATA_W-1:0] data,
+                             logic [3:0] strobe = 4'hF);
+    write_word(table_address(bank, profile, word), data, strobe);
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) shadow[bank][profile][word][b*8+:8] = data[b*8+:8];
+    end
+  endtask
+
+  // Profile images
+  function automatic profile_image_t legal_profile(int ksel, int modulus, int offset, int variant);
+    profile_image_t image;
+    int delta;
+    int delay[ROWS];
+    int zero_row;
+    int room;
+    image.enable = 1;
+    image.ksel = ksel;
+    image.modulus = modulus;
+    image.offset = offset;
+    delta = delta_of_ksel(ksel);
+    for (int k = 0; k < MAX_COLUMNS; k++) begin
+      if (k < columns_of_ksel(ksel)) begin
+        zero_row = parity_row_of(ksel, k);
+        if (zero_row < 0 && modulus > THIRD_DELAY && k % 2 == 1) begin
+          for (int j = 0; j < ROWS; j++) delay[(j+k)%ROWS] = FIRST_DELAY * (j + 1);
+        end else begin
+          if (zero_row < 0) zero_row = (k + variant) % ROWS;
+          delay[zero_row] = 0;
+          delay[(zero_row+1+k%2)%ROWS] = FIRST_DELAY;
+          delay[(zero_row+2-k%2)%ROWS] = SECOND_DELAY;
+        end
+        for (int j = 0; j < ROWS; j++) begin
+          room = (255 - delay[j]) / modulus;
+          image.mother[j][k] = delay[j] + modulus * ((3 * j + k + variant) % (room + 1));
+          image.rotation[j][k] = (5 * j + k + variant) % delta;
+        end
+      end else begin
+        // Entries past K are ignored, so they hold values that would break every rule
+        for (int j = 0; j < ROWS; j++) begin
+          image.mother[j][k]   = 255 - k - j;
+          image.rotation[j][k] = 31;
+        end
+      end
+    end
+    return image;
+  endfunction
+
+  function automatic profile_image_t disabled_profile(int variant);
+    profile_image_t image;
+    image = legal_profile(3, 29, 0, variant);
+    image.enable = 0;
+    image.modulus = 0;
+    image.mother[0][0] = 7;
+    image.rotation[0][0] = 31;
+    return image;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] image_word(profile_image_t image, int word);
+    logic [APB_DATA_W-1:0] value;
+    int entry;
+    value = '0;
+    if (word == CFG_WORD) begin
+      value[0] = image.enable;
+      value[5:4] = 2'(image.ksel);
+      value[14:8] = 7'(image.modulus);
+      value[18:16] = 3'(image.offset);
+    end else if (word < ROTATION_FIRST_WORD) begin
+      for (int b = 0; b < 4; b++) begin
+        entry = (word - DELAY_FIRST_WORD) * 4 + b;
+        value[b*8+:8] = 8'(image.mother[entry/MAX_COLUMNS][entry%MAX_COLUMNS]);
+      end
+    end else if (word < UNUSED_WORD) begin
+      for (int f = 0; f < ROTATIONS_PER_WORD; f++) begin
+        entry = (word - ROTATION_FIRST_WORD) * ROTATIONS_PER_WORD + f;
+        value[f*5+:5] = 5'(image.rotation[entry/MAX_COLUMNS][entry%MAX_COLUMNS]);
+      end
+    end else begin
+      value = 32'hDEAD_0000 | APB_DATA_W'(word);
+    end
+    return value;
+  endfunction
+
+  task automatic write_bank(int bank, bank_image_t images);
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int w = 0; w < PROFILE_WORDS; w++) write_table(bank, p, w, image_word(images[p], w));
+    end
+  endtask
+
+  // Table lookups, answered one cycle after the request
+  task automatic lookup(input bit encoder, input int bank, input int profile, output logic enabled,
+                        output profile_t compiled);
+    @(negedge clk);
+    if (encoder) begin
+      check(!enc_table.response_valid, "encoder response without a request");
+      enc_table.request = 1'b1;
+      enc_table.bank = BANK_W'(bank);
+      enc_table.profile = PROFILE_W'(profile);
+    end else begin
+      check(!dec_table.response_valid, "decoder response without a request");
+      dec_table.request = 1'b1;
+      dec_table.bank = BANK_W'(bank);
+      dec_table.profile = PROFILE_W'(profile);
+    end
+    @(negedge clk);
+    enc_table.request = 1'b0;
+    dec_table.request = 1'b0;
+    if (encoder) begin
+      check(enc_table.response_valid, "encoder response missing");
+      enabled  = enc_table.enabled;
+      compiled = enc_table.compiled;
+    end else begin
+      check(dec_table.response_valid, "decoder response missing");
+      enabled  = dec_table.enabled;
+      compiled = dec_table.compiled;
+    end
+  endtask
+
+  task automatic expect_lookup(bit encoder, int bank, int profile, profile_image_t image,
+                               bit expect_enabled);
+    logic enabled;
+    profile_t compiled;
+    string where;
+    int reduced;
+    where =
+        $sformatf("%s lookup bank %0d profile %0d", encoder ? "encoder" : "decoder", bank, profile);
+    lookup(encoder, bank, profile, enabled, compiled);
+    check(enabled == expect_enabled, $sformatf("%s: enabled %0b", where, enabled));
+    if (expect_enabled && enabled) begin
+      check(int'(compiled.ksel) == image.ksel, $sformatf("%s: ksel %0d", where, compiled.ksel));
+      check(int'(compiled.modulus) == image.modulus, $sformatf(
+            "%s: modulus %0d", where, compiled.modulus));
+      check(int'(compiled.offset) == image.offset, $sformatf(
+            "%s: offset %0d", where, compiled.offset));
+      for (int j = 0; j < ROWS; j++) begin
+        for (int k = 0; k < columns_of_ksel(image.ksel); k++) begin
+          reduced = image.mother[j][k] % image.modulus;
+          check(int'(compiled.delay[j][k]) == reduced, $sformatf(
+                "%s: delay (%0d, %0d) %0d", where, j, k, compiled.delay[j][k]));
+          check(int'(compiled.rotation[j][k]) == image.rotation[j][k], $sformatf(
+                "%s: rotation (%0d, %0d) %0d", where, j, k, compiled.rotation[j][k]));
+        end
+      end
+    end
+  endtask
+
+  // Commit of the inactive bank, timed from the COMMIT write until pending clears
+  task automatic commit();
+    int unsigned start;
+    int unsigned cycles;
+    write_word(ADDR_CTRL, CTRL_COMMIT);
+    start = cycle;
+    @(negedge clk);
+    while (dut.u_commit.pending) @(negedge clk);
+    cycles = cycle - start;
+    last_commit_cycles = cycles;
+    check(cycles <= COMMIT_LIMIT, $sformatf("commit took %0d cycles", cycles));
+  endtask
+
+  task automatic expect_commit(int profile, int rule, int active);
+    logic [APB_DATA_W-1:0] expected;
+    commit();
+    expected = APB_DATA_W'(active);
+    if (rule != 0) expected |= status_error(profile, rule);
+    expect_word(ADDR_STATUS, expected);
+    expect_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << (rule != 0 ? IRQ_COMMIT_FAIL : IRQ_COMMIT_DONE)));
+    @(negedge clk);
+    check(irq[FULL] == (rule != 0), $sformatf("irq %0b after commit", irq[FULL]));
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    expect_word(ADDR_IRQ_STATUS, '0);
+  endtask
+
+  // Events
+  task automatic pulse(event_t dec_event, event_t enc_event, int ones, int zeros);
+    @(negedge clk);
+    dec_events.events = dec_event;
+    enc_events.events = enc_event;
+    corrected_events.corrected_ones = COUNT_W'(ones);
+    corrected_events.corrected_zeros = COUNT_W'(zeros);
+    minimal_dec_events.events = dec_event;
+    minimal_enc_events.events = enc_event;
+    @(negedge clk);
+    dec_events.events = '0;
+    enc_events.events = '0;
+    corrected_events.corrected_ones = '0;
+    corrected_events.corrected_zeros = '0;
+    minimal_dec_events.events = '0;
+    minimal_enc_events.events = '0;
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] saturate(logic [APB_DATA_W-1:0] count, int add);
+    longint sum;
+    sum = longint'(count) + longint'(add);
+    return sum > longint'(COUNTER_MAX) ? COUNTER_MAX : APB_DATA_W'(sum);
+  endfunction
+
+  task automatic count_events(event_t dec_event, event_t enc_event, int ones, int zeros);
+    logic [COUNTERS-1:0] fired;
+    pulse(dec_event, enc_event, ones, zeros);
+    fired = {
+      2'b00,
+      enc_event.enc_tlast_missing,
+      enc_event.enc_tlast_early,
+      enc_event.enc_desc_invalid,
+      enc_event.enc_frame,
+      dec_event.dec_tlast_missing,
+      dec_event.dec_tlast_early,
+      dec_event.dec_desc_invalid,
+      dec_event.dec_uncorrectable,
+      dec_event.dec_frame
+    };
+    for (int c = 0; c < CORRECTED_ONES; c++) begin
+      expected_count[c] = saturate(expected_count[c], int'(fired[c]));
+    end
+    expected_count[CORRECTED_ONES]  = saturate(expected_count[CORRECTED_ONES], ones);
+    expected_count[CORRECTED_ZEROS] = saturate(expected_count[CORRECTED_ZEROS], zeros);
+  endtask
+
+  task automatic expect_counters();
+    for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), expected_count[c]);
+  endtask
+
+  function automatic event_t one_event(int index);
+    event_t value;
+    value = '0;
+    value[$bits(event_t)-1-index] = 1'b1;
+    return value;
+  endfunction
+
+  // Tests
+  task automatic test_reset_values();
+    expect_word(ADDR_ID, ID_VALUE);
+    expect_word(ADDR_BUILD, BUILD_ALL_OPTIONS);
+    expect_word(ADDR_CTRL, '0);
+    expect_word(ADDR_STATUS, '0);
+    expect_word(ADDR_IRQ_STATUS, '0);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0);
+    expect_word(ADDR_ID, ID_VALUE, 0, MINIMAL);
+    expect_word(ADDR_BUILD, BUILD_ALL_OPTIONS & ~OPTION_BITS, 0, MINIMAL);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, 0, MINIMAL);
+    check(dec_bank.active == 0 && enc_bank.active == 0, "bank 0 not active after reset");
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_lookup(p % 2 == 1, bank, p, disabled_profile(p), 0);
+      end
+    end
+  endtask
+
+  task automatic test_register_access();
+    logic [APB_DATA_W-1:0] kept;
+    // Unmapped addresses read zero with an error and take no write
+    expect_word(12'h018, '0, 1);
+    expect_word(12'h01C, '0, 1);
+    expect_word(12'h04C, '0, 1);
+    expect_word(12'h100, '0, 1);
+    expect_word(12'h7FC, '0, 1);
+    write_word(12'h018, '1, 4'hF, 1);
+    write_word(12'h7FC, '1, 4'hF, 1);
+    // Counters are unmapped without statistics
+    for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0, 1, MINIMAL);
+    write_word(counter_address(0), '1, 4'hF, 1, MINIMAL);
+    // Read-only registers ignore writes without an error
+    write_word(ADDR_ID, 32'h1234_5678);
+    expect_word(ADDR_ID, ID_VALUE);
+    write_word(ADDR_BUILD, '0);
+    expect_word(ADDR_BUILD, BUILD_ALL_OPTIONS);
+    write_word(ADDR_STATUS, '1);
+    expect_word(ADDR_STATUS, '0);
+    write_word(counter_address(0), '1);
+    expect_word(counter_address(0), '0);
+    // Byte strobes
+    write_word(ADDR_IRQ_ENABLE, '1, 4'b0001);
+    expect_word(ADDR_IRQ_ENABLE, 32'h1FF);
+    write_word(ADDR_IRQ_ENABLE, '0, 4'b0010);
+    expect_word(ADDR_IRQ_ENABLE, 32'h0FF);
+    write_word(ADDR_IRQ_ENABLE, '0, 4'b1100);
+    expect_word(ADDR_IRQ_ENABLE, 32'h0FF);
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    write_word(ADDR_CTRL, CTRL_COMMIT | CTRL_CLEAR_COUNTERS, 4'b1110);
+    expect_word(ADDR_STATUS, '0);
+    // Table words with strobes in the inactive bank
+    write_table(1, 3, 5, 32'h1122_3344);
+    write_table(1, 3, 5, 32'hAABB_CCDD, 4'b0101);
+    expect_word(table_address(1, 3, 5), 32'h11BB_33DD);
+    write_table(1, 7, 31, 32'h0A0B_0C0D);
+    write_table(1, 7, 31, 32'h0102_0304, 4'b1000);
+    write_table(1, 7, 31, 32'hF0E0_D0C0, 4'b0110);
+    expect_word(table_address(1, 7, 31), 32'h01E0_D00D);
+    write_table(1, 0, 0, 32'h0BAD_BEEF);
+    write_table(1, 0, 0, 32'hCAFE_F00D, 4'b0000);
+    expect_word(table_address(1, 0, 0), shadow[1][0][0]);
+    // The active bank refuses writes and keeps its word
+    read_word(table_address(0, 2, 9), kept);
+    write_word(table_address(0, 2, 9), ~kept, 4'hF, 1);
+    expect_word(table_address(0, 2, 9), kept);
+  endtask
+
+  task automatic test_first_commit(output bank_image_t images);
+    images[0] = legal_profile(3, 29, 2, 0);
+    images[1] = legal_profile(0, 31, 5, 1);
+    images[2] = legal_profile(1, 27, 7, 2);
+    images[3] = disabled_profile(3);
+    images[4] = legal_profile(3, MAX_MEMORY + 1, 1, 4);
+    images[5] = legal_profile(supported(2) ? 2 : 3, 30, 3, 5);
+    images[6] = legal_profile(3, 27, 0, 6);
+    images[7] = legal_profile(1, MAX_MEMORY + 1, 6, 7);
+    write_bank(1, images);
+    commit();
+    $display("tb_regs: commit of one bank took %0d cycles", last_commit_cycles);
+    expect_word(ADDR_STATUS, STATUS_ACTIVE_BANK);
+    expect_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_COMMIT_DONE));
+    check(!irq[FULL], "irq from COMMIT_DONE, which is disabled at reset");
+    check(dec_bank.active == 1 && enc_bank.active == 1, "bank 1 not active");
+    for (int p = 0; p < PROFILES; p++) begin
+      expect_lookup(0, 1, p, images[p], images[p].enable);
+      expect_lookup(1, 1, p, images[p], images[p].enable);
+    end
+    // The bank just committed is active now and refuses writes
+    write_word(table_address(1, 0, 1), '0, 4'hF, 1);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic test_rules();
+    bank_image_t base;
+    bank_image_t images;
+    int parity;
+    for (int p = 0; p < PROFILES; p++) base[p] = legal_profile(3, 29, p % 8, p);
+
+    // Rule 1: modulus, rotation and K
+    images = base;
+    images[0].modulus = 1;
+    write_bank(0, images);
+    expect_commit(0, 1, 1);
+
+    images = base;
+    images[2].modulus = MAX_MEMORY + 2;
+    write_bank(0, images);
+    expect_commit(2, 1, 1);
+
+    images = base;
+    images[1].modulus = 0;
+    write_bank(0, images);
+    expect_commit(1, 1, 1);
+
+    images = base;
+    images[3].rotation[1][5] = delta_of_ksel(3);
+    write_bank(0, images);
+    expect_commit(3, 1, 1);
+
+    if (!supported(2)) begin
+      images = base;
+      images[0] = legal_profile(2, 29, 0, 0);
+      write_bank(0, images);
+      expect_commit(0, 1, 1);
+    end
+
+    // Rule 2: parity column 0 with its zero delay in row 1
+    images = base;
+    parity = parity_of(3, 0);
+    images[4].mother[0][parity] = FIRST_DELAY;
+    images[4].mother[1][parity] = 0;
+    images[4].mother[2][parity] = SECOND_DELAY;
+    write_bank(0, images);
+    expect_commit(4, 2, 1);
+
+    // Rule 2: parity column 1 with a second zero delay, and in the full build parity column 2
+    // with no zero at all
+    images = base;
+    parity = parity_of(3, 1);
+    images[2].mother[0][parity] = 29;
+    images[2].mother[1][parity] = 0;
+    images[2].mother[2][parity] = SECOND_DELAY;
+    write_bank(0, images);
+    expect_commit(2, 2, 1);
+
+    if (MAX_MEMORY + 1 > THIRD_DELAY) begin
+      images = base;
+      images[6] = legal_profile(3, MAX_MEMORY + 1, 6, 6);
+      parity = parity_of(3, 2);
+      for (int j = 0; j < ROWS; j++) begin
+        images[6].mother[j][parity] = FIRST_DELAY * (j + 1);
+      end
+      write_bank(0, images);
+      expect_commit(6, 2, 1);
+    end
+
+    // Rule 3 at its limits: a delay of 11, and two delays 11 apart
+    images = base;
+    images[0].mother[0][INFO_COLUMN] = 0;
+    images[0].mother[1][INFO_COLUMN] = 11;
+    images[0].mother[2][INFO_COLUMN] = SECOND_DELAY;
+    write_bank(0, images);
+    expect_commit(0, 3, 1);
+
+    images = base;
+    images[1].mother[0][INFO_COLUMN] = 14;
+    images[1].mother[1][INFO_COLUMN] = 0;
+    images[1].mother[2][INFO_COLUMN] = 25;
+    write_bank(0, images);
+    expect_commit(1, 3, 1);
+
+    // Rule 3: nonzero delays 9 apart, and one below 12
+    images = base;
+    images[5].mother[0][INFO_COLUMN] = 0;
+    images[5].mother[1][INFO_COLUMN] = FIRST_DELAY;
+    images[5].mother[2][INFO_COLUMN] = 22;
+    write_bank(0, images);
+    expect_commit(5, 3, 1);
+
+    images = base;
+    images[6].mother[0][INFO_COLUMN] = 5 + 29;
+    images[6].mother[1][INFO_COLUMN] = 0;
+    images[6].mother[2][INFO_COLUMN] = 18;
+    write_bank(0, images);
+    expect_commit(6, 3, 1);
+
+    // Rule 4: a shared class, and a nonzero delay in class 0
+    images = base;
+    images[7].mother[0][INFO_COLUMN] = 0;
+    images[7].mother[1][INFO_COLUMN] = 14;
+    images[7].mother[2][INFO_COLUMN] = SECOND_DELAY;
+    write_bank(0, images);
+    expect_commit(7, 4, 1);
+
+    images = base;
+    images[2].mother[0][INFO_COLUMN] = 12;
+    images[2].mother[1][INFO_COLUMN] = 0;
+    images[2].mother[2][INFO_COLUMN] = 25 + 2 * 29;
+    write_bank(0, images);
+    expect_commit(2, 4, 1);
+
+    if (MAX_MEMORY + 1 > THIRD_DELAY) begin
+      images = base;
+      images[5] = legal_profile(3, MAX_MEMORY + 1, 5, 5);
+      images[5].mother[0][INFO_COLUMN] = 12;
+      images[5].mother[1][INFO_COLUMN] = 25;
+      images[5].mother[2][INFO_COLUMN] = 38;
+      write_bank(0, images);
+      expect_commit(5, 4, 1);
+    end
+
+    // Rules 3 and 4 together report 3
+    images = base;
+    images[3].mother[0][INFO_COLUMN] = 0;
+    images[3].mother[1][INFO_COLUMN] = FIRST_DELAY;
+    images[3].mother[2][INFO_COLUMN] = 17;
+    write_bank(0, images);
+    expect_commit(3, 3, 1);
+
+    // A mother delay of M reduces to 0 and then shares class 0
+    images = base;
+    images[1].mother[0][INFO_COLUMN] = 0;
+    images[1].mother[1][INFO_COLUMN] = FIRST_DELAY;
+    images[1].mother[2][INFO_COLUMN] = 29;
+    write_bank(0, images);
+    expect_commit(1, 4, 1);
+
+    // The lowest failing enabled profile is reported; disabled ones are not checked
+    images = base;
+    images[0] = disabled_profile(0);
+    images[1].mother[0][INFO_COLUMN] = 0;
+    images[1].mother[1][INFO_COLUMN] = 14;
+    images[1].mother[2][INFO_COLUMN] = SECOND_DELAY;
+    images[4].modulus = 1;
+    write_bank(0, images);
+    expect_commit(1, 4, 1);
+
+    // Then a good bank 0 commits
+    images = base;
+    images[0] = disabled_profile(0);
+    write_bank(0, images);
+    expect_commit(0, 0, 0);
+    for (int p = 0; p < PROFILES; p++) expect_lookup(p % 2 == 0, 0, p, images[p], images[p].enable);
+  endtask
+
+  task automatic test_in_use(bank_image_t bank1_images);
+    logic [APB_DATA_W-1:0] status;
+    int unsigned cycles;
+    // Bank 0 is active, bank 1 inactive and held by an encoder descriptor
+    @(negedge clk);
+    enc_bank.in_use = 2'b10;
+    expect_word(ADDR_STATUS, STATUS_INACTIVE_LOCKED);
+    write_word(table_address(1, 0, 1), '0, 4'hF, 1);
+    write_word(ADDR_CTRL, CTRL_COMMIT);
+    repeat (600) @(posedge clk);
+    expect_word(ADDR_STATUS, STATUS_PENDING | STATUS_INACTIVE_LOCKED);
+    expect_word(ADDR_CTRL, CTRL_COMMIT);
+    write_word(ADDR_CTRL, CTRL_COMMIT);
+    // The decoder takes the stamp over, then lets it go
+    @(negedge clk);
+    dec_bank.in_use = 2'b10;
+    enc_bank.in_use = 2'b00;
+    repeat (50) @(posedge clk);
+    expect_word(ADDR_STATUS, STATUS_PENDING | STATUS_INACTIVE_LOCKED);
+    @(negedge clk);
+    dec_bank.in_use = 2'b00;
+    // Locked by the pending commit alone
+    write_word(table_address(1, 0, 1), '0, 4'hF, 1);
+    expect_word(ADDR_STATUS, STATUS_PENDING);
+    cycles = 0;
+    do begin
+      read_word(ADDR_STATUS, status);
+      cycles++;
+    end while (status[1] && cycles < COMMIT_LIMIT);
+    check(status == STATUS_ACTIVE_BANK, $sformatf("status 0x%08h after the held commit", status));
+    // The second COMMIT write started nothing
+    repeat (20) @(posedge clk);
+    expect_word(ADDR_STATUS, STATUS_ACTIVE_BANK);
+    for (int p = 0; p < PROFILES; p++) begin
+      expect_lookup(0, 1, p, bank1_images[p], bank1_images[p].enable);
+    end
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+
+    // The old bank stays locked while a descriptor still carries its stamp
+    @(negedge clk);
+    dec_bank.in_use = 2'b01;
+    expect_word(ADDR_STATUS, STATUS_ACTIVE_BANK | STATUS_INACTIVE_LOCKED);
+    write_word(table_address(0, 0, 1), '0, 4'hF, 1);
+    @(negedge clk);
+    dec_bank.in_use = 2'b00;
+    expect_word(ADDR_STATUS, STATUS_ACTIVE_BANK);
+    write_table(0, 0, 1, 32'h5555_AAAA);
+    expect_word(table_address(0, 0, 1), 32'h5555_AAAA);
+  endtask
+
+  task automatic test_commit_under_reads();
+    bank_image_t images;
+    bank_image_t active_images;
+    logic [APB_DATA_W-1:0] value;
+    int unsigned start;
+    int unsigned cycles;
+    int word;
+    // Eight enabled K = 24 profiles in bank 0, with the bus idle
+    for (int p = 0; p < PROFILES; p++) images[p] = legal_profile(3, MAX_MEMORY + 1, p, p + 3);
+    write_bank(0, images);
+    commit();
+    $display("tb_regs: commit of eight K = 24 profiles took %0d cycles", last_commit_cycles);
+    expect_word(ADDR_STATUS, '0);
+    for (int p = 0; p < PROFILES; p++) expect_lookup(p % 2 == 1, 0, p, images[p], 1);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    active_images = images;
+
+    // The same in bank 1 while table reads take the RAM from the walk and lookups of the
+    // active bank go on
+    for (int p = 0; p < PROFILES; p++) images[p] = legal_profile(3, 29, p, p + 5);
+    write_bank(1, images);
+    write_word(ADDR_CTRL, CTRL_COMMIT);
+    start = cycle;
+    for (int i = 0; i < 120; i++) begin
+      word = (i * 37) % (PROFILES * PROFILE_WORDS);
+      read_word(table_address(1, word / PROFILE_WORDS, word % PROFILE_WORDS), value);
+      check(value == shadow[1][word/PROFILE_WORDS][word%PROFILE_WORDS], $sformatf(
+            "table read during commit: 0x%08h", value));
+      if (i % 10 == 0) expect_lookup(i % 20 == 0, 0, i % PROFILES, active_images[i%PROFILES], 1);
+    end
+    while (dut.u_commit.pending) @(negedge clk);
+    cycles = cycle - start;
+    $display("tb_regs: commit under table reads took %0d cycles", cycles);
+    check(cycles <= COMMIT_LIMIT, "commit under reads too slow");
+    expect_word(ADDR_STATUS, STATUS_ACTIVE_BANK);
+    for (int p = 0; p < PROFILES; p++) expect_lookup(p % 2 == 0, 1, p, images[p], 1);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic test_counters_and_irq();
+    event_t all_dec;
+    event_t all_enc;
+    event_t none;
+    logic [APB_DATA_W-1:0] status;
+    none = '0;
+    all_dec = '0;
+    all_dec.dec_frame = 1;
+    all_dec.dec_uncorrectable = 1;
+    all_dec.dec_desc_invalid = 1;
+    all_dec.dec_tlast_early = 1;
+    all_dec.dec_tlast_missing = 1;
+    all_enc = '0;
+    all_enc.enc_frame = 1;
+    all_enc.enc_desc_invalid = 1;
+    all_enc.enc_tlast_early = 1;
+    all_enc.enc_tlast_missing = 1;
+
+    write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expect_counters();
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL, 4'hF, 0, MINIMAL);
+
+    // Each event alone, a few times each
+    for (int e = 0; e < $bits(event_t); e++) begin
+      for (int n = 0; n <= e; n++) begin
+        if (e < 5) count_events(one_event(e), none, 0, 0);
+        else count_events(none, one_event(e), 0, 0);
+      end
+    end
+    count_events(all_dec, all_enc, SLOT_SYMBOLS, 1);
+    count_events(none, none, 17, SLOT_SYMBOLS);
+    count_events(all_dec, none, 0, 0);
+    expect_counters();
+    expect_word(ADDR_IRQ_STATUS, 32'h1FC);
+    check(irq[FULL], "irq low with enabled sources set");
+    expect_word(ADDR_CTRL, '0);
+
+    // Without the encoder its events raise nothing
+    expect_word(ADDR_IRQ_STATUS, 32'h03C, 0, MINIMAL);
+    check(irq[MINIMAL], "minimal irq low");
+
+    // W1C with strobes, and a source firing in the clearing cycle stays set
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL, 4'b0010);
+    expect_word(ADDR_IRQ_STATUS, 32'h0FC);
+    fork
+      write_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_DEC_INVALID));
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        dec_events.events.dec_desc_invalid = 1'b1;
+        @(negedge clk);
+        dec_events.events.dec_desc_invalid = 1'b0;
+      end
+    join
+    expected_count[2] = saturate(expected_count[2], 1);
+    expect_word(ADDR_IRQ_STATUS, 32'h0FC);
+    write_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_DEC_INVALID));
+    expect_word(ADDR_IRQ_STATUS, 32'h0F8);
+
+    // irq follows the enables
+    write_word(ADDR_IRQ_ENABLE, '0);
+    @(negedge clk);
+    check(!irq[FULL], "irq with every source disabled");
+    write_word(ADDR_IRQ_ENABLE, APB_DATA_W'(1 << IRQ_DEC_UNCORRECTABLE));
+    @(negedge clk);
+    check(irq[FULL], "irq missing for DEC_UNCORRECTABLE");
+    write_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_DEC_UNCORRECTABLE));
+    @(negedge clk);
+    check(!irq[FULL], "irq after clearing its source");
+    count_events(one_event(1), none, 0, 0);
+    @(negedge clk);
+    check(irq[FULL], "irq missing after DEC_UNCORRECTABLE");
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    @(negedge clk);
+    check(!irq[FULL], "irq after clearing every source");
+    expect_counters();
+
+    // An event in the cycle of CLEAR_COUNTERS is not counted
+    fork
+      write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        dec_events.events = all_dec;
+        corrected_events.corrected_ones = 5;
+        @(negedge clk);
+        dec_events.events = '0;
+        corrected_events.corrected_ones = 0;
+      end
+    join
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expect_counters();
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+
+    // Saturation, from counts placed just below the limit
+    @(negedge clk);
+    force dut.g_counters.count_q = {COUNTERS{COUNTER_MAX - 32'd1}};
+    @(negedge clk);
+    release dut.g_counters.count_q;
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = COUNTER_MAX - 32'd1;
+    count_events(all_dec, all_enc, SLOT_SYMBOLS, 2);
+    count_events(all_dec, all_enc, 1, 0);
+    expect_counters();
+    for (int c = 0; c < COUNTERS; c++) check(expected_count[c] == COUNTER_MAX, "saturation model");
+    write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expect_counters();
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    read_word(ADDR_IRQ_STATUS, status);
+    check(status == '0, "IRQ_STATUS not clear");
+  endtask
+
+  task automatic test_reset_in_transfer();
+    count_events(one_event(2), '0, 0, 0);
+    @(negedge clk);
+    check(irq[FULL], "irq low ahead of reset");
+    // Reset lands in the access phase of a read
+    psel[FULL] = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = ADDR_ID;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #1;
+    check(!pready[FULL] && !pslverr[FULL] && prdata[FULL] == '0 && !irq[FULL],
+          "outputs active in the first reset cycle");
+    @(negedge clk);
+    check(!pready[FULL] && !irq[FULL], "outputs active in reset");
+    psel[FULL] = 1'b0;
+    penable = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    expect_word(ADDR_STATUS, '0);
+    expect_word(ADDR_IRQ_STATUS, '0);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        expect_lookup(0, bank, p, disabled_profile(p), 0);
+      end
+    end
+  endtask
+
+  initial begin
+    bank_image_t bank1_images;
+    cycle   = 0;
+    rst_n   = 1'b0;
+    paddr   = '0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    for (int u = 0; u < UNITS; u++) psel[u] = 1'b0;
+    dec_table.request = 1'b0;
+    dec_table.bank = '0;
+    dec_table.profile = '0;
+    enc_table.request = 1'b0;
+    enc_table.bank = '0;
+    enc_table.profile = '0;
+    dec_bank.in_use = '0;
+    enc_bank.in_use = '0;
+    dec_events.events = '0;
+    enc_events.events = '0;
+    corrected_events.corrected_ones = '0;
+    corrected_events.corrected_zeros = '0;
+    minimal_dec_table.request = 1'b0;
+    minimal_dec_table.bank = '0;
+    minimal_dec_table.profile = '0;
+    minimal_enc_table.request = 1'b0;
+    minimal_enc_table.bank = '0;
+    minimal_enc_table.profile = '0;
+    minimal_dec_bank.in_use = '0;
+    minimal_enc_bank.in_use = '0;
+    minimal_dec_events.events = '0;
+    minimal_enc_events.events = '0;
+    minimal_corrected_events.corrected_ones = '0;
+    minimal_corrected_events.corrected_zeros = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        for (int w = 0; w < PROFILE_WORDS; w++) shadow[b][p][w] = 'x;
+      end
+    end
+
+    repeat (4) @(negedge clk);
+    check(!pready[FULL] && !pslverr[FULL] && prdata[FULL] == '0 && !irq[FULL],
+          "outputs active in reset");
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_register_access();
+    test_first_commit(bank1_images);
+    test_rules();
+    test_in_use(bank1_images);
+    test_commit_under_reads();
+    test_counters_and_irq();
+    test_reset_in_transfer();
+
+    $display("tb_regs: wait states: register read %0d, write %0d; table read %0d, write %0d",
+             wait_states_seen[0][0], wait_states_seen[0][1], wait_states_seen[1][0],
+             wait_states_seen[1][1]);
+    $display("tb_regs: %0d checks, %0d failed", checks, failures);
+    if (failures != 0) $fatal(1, "tb_regs failed");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

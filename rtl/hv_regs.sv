@@ -1,0 +1,462 @@
+// Register file: APB4 slave, table banks, commit control, status, interrupt and counters.
+// Table words of both banks are kept in one RAM, and the compiled profiles that the table
+// ports answer from are held in flops that only a commit writes. APB takes the RAM read port
+// in the setup phase of every table access, and the commit walk has it in every other cycle.
+// Register accesses and table writes complete with no wait state, table reads with one.
+module hv_regs
+  import hv_pkg::*;
+#(
+    parameter bit ENCODER_EN = 1,
+    parameter bit STATS_EN = 1,
+    parameter bit SHORTENING_EN = 1
+) (
+    input clk,
+    input rst_n,
+
+    // APB4
+    input [APB_ADDR_W-1:0] paddr,
+    input psel,
+    input penable,
+    input pwrite,
+    input [APB_DATA_W-1:0] pwdata,
+    input [APB_DATA_W/8-1:0] pstrb,
+    input [2:0] pprot,
+    output [APB_DATA_W-1:0] prdata,
+    output pready,
+    output pslverr,
+    output irq,
+
+    // Profile lookups
+    hv_table_if.provider dec_table,
+    hv_table_if.provider enc_table,
+
+    // Active bank and stamps
+    hv_bank_if.registers dec_bank,
+    hv_bank_if.registers enc_bank,
+
+    // Events
+    hv_event_if.sink dec_events,
+    hv_event_if.sink corrected_events,
+    hv_event_if.sink enc_events
+);
+
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned WORD_W = $clog2(PROFILE_WORDS);
+  localparam int unsigned TABLE_ADDR_W = BANK_W + PROFILE_W + WORD_W;
+  localparam int unsigned TABLE_DEPTH = BANKS * PROFILES * PROFILE_WORDS;
+  localparam int unsigned STROBE_W = APB_DATA_W / 8;
+  localparam int unsigned INDEX_W = APB_ADDR_W - 2;
+  localparam int unsigned TABLE_SELECT_BIT = APB_ADDR_W - 1;
+  localparam int unsigned RULE_W = 3;
+  localparam int unsigned KSELS = 4;
+
+  // Register word indices
+  localparam logic [INDEX_W-1:0] INDEX_ID = INDEX_W'('h000 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_BUILD = INDEX_W'('h004 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_CTRL = INDEX_W'('h008 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_STATUS = INDEX_W'('h00C >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_IRQ_STATUS = INDEX_W'('h010 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_IRQ_ENABLE = INDEX_W'('h014 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_COUNTER_FIRST = INDEX_W'('h020 >> 2);
+
+  // CTRL fields
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+
+  // Interrupt sources
+  localparam int unsigned IRQ_SOURCES = 9;
+  localparam int unsigned IRQ_COMMIT_DONE = 0;
+  localparam int unsigned IRQ_COMMIT_FAIL = 1;
+  localparam int unsigned IRQ_DEC_INVALID = 2;
+  localparam int unsigned IRQ_DEC_EARLY = 3;
+  localparam int unsigned IRQ_DEC_MISSING = 4;
+  localparam int unsigned IRQ_DEC_UNCORRECTABLE = 5;
+  localparam int unsigned IRQ_ENC_INVALID = 6;
+  localparam int unsigned IRQ_ENC_EARLY = 7;
+  localparam int unsigned IRQ_ENC_MISSING = 8;
+  localparam logic [IRQ_SOURCES-1:0] IRQ_ENABLE_RESET = 9'h1DE;
+
+  // Counters in address order
+  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned COUNT_DEC_FRAMES = 0;
+  localparam int unsigned COUNT_DEC_UNCORRECT = 1;
+  localparam int unsigned COUNT_DEC_INVALID = 2;
+  localparam int unsigned COUNT_DEC_EARLY = 3;
+  localparam int unsigned COUNT_DEC_MISSING = 4;
+  localparam int unsigned COUNT_ENC_FRAMES = 5;
+  localparam int unsigned COUNT_ENC_INVALID = 6;
+  localparam int unsigned COUNT_ENC_EARLY = 7;
+  localparam int unsigned COUNT_ENC_MISSING = 8;
+  localparam int unsigned COUNT_CORRECTED_ONES = 9;
+  localparam int unsigned COUNT_CORRECTED_ZEROS = 10;
+
+  // Identification
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
+
+  function automatic logic [KSELS-1:0] supported_columns();
+    logic [KSELS-1:0] supported;
+    for (int s = 0; s < KSELS; s++) supported[s] = ksel_supported(ksel_e'(s));
+    return supported;
+  endfunction
+
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
+    4'd0,
+    supported_columns(),
+    1'b0,
+    SHORTENING_EN,
+    STATS_EN,
+    ENCODER_EN,
+    4'(STAGES),
+    8'(MAX_MEMORY),
+    8'(SLOT_SYMBOLS)
+  };
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_TABLE_READ,
+    APB_RESPOND
+  } apb_state_e;
+
+  function automatic logic [COUNTER_W-1:0] saturating_add(logic [COUNTER_W-1:0] value,
+                                                          logic [COUNT_W-1:0] increment);
+    logic [COUNTER_W:0] sum;
+    sum = {1'b0, value} + (COUNTER_W + 1)'(increment);
+    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  endfunction
+
+  apb_state_e apb_state_q;
+  logic setup;
+  logic respond;
+  logic request_write_q;
+  logic request_table_q;
+  logic [INDEX_W-1:0] request_index_q;
+  logic [APB_DATA_W-1:0] request_data_q;
+  logic [STROBE_W-1:0] request_strobe_q;
+  logic request_error_q;
+  logic [APB_DATA_W-1:0] read_value_q;
+  logic [APB_DATA_W-1:0] byte_mask;
+  logic write_done;
+  logic register_write;
+
+  logic address_table;
+  logic [INDEX_W-1:0] address_index;
+  logic [BANK_W-1:0] address_bank;
+  logic register_mapped;
+  logic [APB_DATA_W-1:0] register_value;
+  logic access_error;
+
+  logic ram_write_enable;
+  logic [TABLE_ADDR_W-1:0] ram_write_address;
+  logic [APB_DATA_W-1:0] ram_write_data;
+  logic ram_read_enable;
+  logic [TABLE_ADDR_W-1:0] ram_read_address;
+  logic [APB_DATA_W-1:0] ram_read_data;
+  logic apb_ram_read;
+
+  logic [BANK_W-1:0] active_q;
+  logic [BANK_W-1:0] inactive_bank;
+  logic [BANKS-1:0] in_use;
+  logic [BANKS-1:0] locked;
+
+  logic commit_request;
+  logic commit_pending;
+  logic commit_read_enable;
+  logic [TABLE_ADDR_W-1:0] commit_read_address;
+  logic commit_done;
+  logic commit_success;
+  logic [PROFILE_W-1:0] commit_error_profile;
+  logic [RULE_W-1:0] commit_error_rule;
+  logic commit_error_q;
+  logic [PROFILE_W-1:0] error_profile_q;
+  logic [RULE_W-1:0] error_rule_q;
+
+  logic store_write;
+  logic [BANK_W-1:0] store_bank;
+  logic [PROFILE_W-1:0] store_profile;
+  logic store_enable;
+  profile_t store_data;
+
+  logic enc_present;
+  logic [IRQ_SOURCES-1:0] irq_set;
+  logic [IRQ_SOURCES-1:0] irq_clear;
+  logic [IRQ_SOURCES-1:0] irq_status_q;
+  logic [IRQ_SOURCES-1:0] irq_status_d;
+  logic [IRQ_SOURCES-1:0] irq_enable_q;
+  logic [IRQ_SOURCES-1:0] irq_enable_d;
+  logic irq_q;
+
+  logic clear_counters;
+  logic [COUNTERS-1:0][COUNT_W-1:0] count_increment;
+  logic [COUNTERS-1:0][COUNTER_W-1:0] count;
+
+  logic unused_inputs;
+  assign unused_inputs = ^pprot;
+
+  // Address decode in the setup phase
+  assign address_table = paddr[TABLE_SELECT_BIT];
+  assign address_index = paddr[APB_ADDR_W-1:2];
+  assign address_bank  = paddr[TABLE_SELECT_BIT-1-:BANK_W];
+
+  always_comb begin
+    register_mapped = 1'b1;
+    register_value  = '0;
+    case (address_index)
+      INDEX_ID: register_value = ID_VALUE;
+      INDEX_BUILD: register_value = BUILD_VALUE;
+      INDEX_CTRL: register_value[CTRL_COMMIT] = commit_pending;
+      INDEX_STATUS: begin
+        register_value[0] = active_q;
+        register_value[1] = commit_pending;
+        register_value[2] = in_use[inactive_bank];
+        register_value[3] = commit_error_q;
+        register_value[8+:PROFILE_W] = error_profile_q;
+        register_value[12+:RULE_W] = error_rule_q;
+      end
+      INDEX_IRQ_STATUS: register_value[IRQ_SOURCES-1:0] = irq_status_q;
+      INDEX_IRQ_ENABLE: register_value[IRQ_SOURCES-1:0] = irq_enable_q;
+      default: begin
+        register_mapped = 1'b0;
+        for (int c = 0; c < COUNTERS; c++) begin
+          if (address_index == INDEX_COUNTER_FIRST + INDEX_W'(c)) begin
+            register_mapped = STATS_EN;
+            register_value  = count[c];
+          end
+        end
+      end
+    endcase
+  end
+
+  assign access_error = address_table ? pwrite && locked[address_bank] : !register_mapped;
+
+  // Transfer control
+  assign setup = psel && !penable && apb_state_q == APB_IDLE;
+  assign respond = apb_state_q == APB_RESPOND;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+      request_write_q <= 1'b0;
+      request_table_q <= 1'b0;
+      request_index_q <= '0;
+      request_data_q <= '0;
+      request_strobe_q <= '0;
+      request_error_q <= 1'b0;
+      read_value_q <= '0;
+    end else begin
+      case (apb_state_q)
+        APB_IDLE: begin
+          if (setup) begin
+            request_write_q <= pwrite;
+            request_table_q <= address_table;
+            request_index_q <= address_index;
+            request_data_q <= pwdata;
+            request_strobe_q <= pstrb;
+            request_error_q <= access_error;
+            read_value_q <= pwrite || address_table || access_error ? '0 : register_value;
+            apb_state_q <= address_table && !pwrite ? APB_TABLE_READ : APB_RESPOND;
+          end
+        end
+        APB_TABLE_READ: begin
+          read_value_q <= ram_read_data;
+          apb_state_q  <= APB_RESPOND;
+        end
+        APB_RESPOND: begin
+          request_error_q <= 1'b0;
+          read_value_q <= '0;
+          apb_state_q <= APB_IDLE;
+        end
+        default: apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  // Outputs are forced low in the cycle rst_n is first sampled low.
+  assign pready = rst_n && respond;
+  assign pslverr = pready && request_error_q;
+  assign prdata = pready ? read_value_q : '0;
+  assign irq = rst_n && irq_q;
+
+  // Writes take effect in the access phase
+  always_comb begin
+    for (int b = 0; b < STROBE_W; b++) byte_mask[b*8+:8] = {8{request_strobe_q[b]}};
+  end
+
+  assign write_done = respond && request_write_q && !request_error_q;
+  assign register_write = write_done && !request_table_q;
+
+  // Table RAM. Its macros have no byte mask, so a table write merges its strobes with the word
+  // read in its setup phase.
+  assign apb_ram_read = setup && address_table;
+  assign ram_read_enable = apb_ram_read || commit_read_enable;
+  assign ram_read_address = apb_ram_read ? address_index[TABLE_ADDR_W-1:0] : commit_read_address;
+  assign ram_write_enable = write_done && request_table_q;
+  assign ram_write_address = request_index_q[TABLE_ADDR_W-1:0];
+  assign ram_write_data = (ram_read_data & ~byte_mask) | (request_data_q & byte_mask);
+
+  hv_ram_1r1w #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(APB_DATA_W)
+  ) u_table_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_enable(ram_write_enable),
+      .write_address(ram_write_address),
+      .write_data(ram_write_data),
+      .read_enable(ram_read_enable),
+      .read_address(ram_read_address),
+      .read_data(ram_read_data)
+  );
+
+  // Banks and locks
+  assign inactive_bank = ~active_q;
+  assign in_use = dec_bank.in_use | (ENCODER_EN ? enc_bank.in_use : '0);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      locked[b] = active_q == BANK_W'(b) || (commit_pending && inactive_bank == BANK_W'(b))
+          || in_use[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) active_q <= '0;
+    else if (commit_done && commit_success) active_q <= inactive_bank;
+  end
+
+  assign dec_bank.active = active_q;
+  assign enc_bank.active = active_q;
+
+  // Commit
+  assign commit_request = register_write && request_index_q == INDEX_CTRL
+      && request_strobe_q[0] && request_data_q[CTRL_COMMIT];
+
+  hv_commit u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(commit_request),
+      .target_bank(inactive_bank),
+      .in_use(in_use),
+      .pending(commit_pending),
+      .read_enable(commit_read_enable),
+      .read_grant(!apb_ram_read),
+      .read_address(commit_read_address),
+      .read_data(ram_read_data),
+      .store_write(store_write),
+      .store_bank(store_bank),
+      .store_profile(store_profile),
+      .store_enable(store_enable),
+      .store_data(store_data),
+      .done(commit_done),
+      .success(commit_success),
+      .error_profile(commit_error_profile),
+      .error_rule(commit_error_rule)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_error_q <= 1'b0;
+      error_profile_q <= '0;
+      error_rule_q <= '0;
+    end else if (commit_done) begin
+      commit_error_q <= !commit_success;
+      error_profile_q <= commit_success ? '0 : commit_error_profile;
+      error_rule_q <= commit_success ? '0 : commit_error_rule;
+    end
+  end
+
+  hv_profile_store #(
+      .ENCODER_EN(ENCODER_EN)
+  ) u_profile_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .store_write(store_write),
+      .store_bank(store_bank),
+      .store_profile(store_profile),
+      .store_enable(store_enable),
+      .store_data(store_data),
+      .dec_table(dec_table),
+      .enc_table(enc_table)
+  );
+
+  // Decoder frame events come from the egress, corrected counts from the syndrome unit.
+  assign enc_present = ENCODER_EN;
+
+  // Interrupt
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_COMMIT_DONE] = commit_done && commit_success;
+    irq_set[IRQ_COMMIT_FAIL] = commit_done && !commit_success;
+    irq_set[IRQ_DEC_INVALID] = dec_events.events.dec_desc_invalid;
+    irq_set[IRQ_DEC_EARLY] = dec_events.events.dec_tlast_early;
+    irq_set[IRQ_DEC_MISSING] = dec_events.events.dec_tlast_missing;
+    irq_set[IRQ_DEC_UNCORRECTABLE] = dec_events.events.dec_uncorrectable;
+    irq_set[IRQ_ENC_INVALID] = enc_present && enc_events.events.enc_desc_invalid;
+    irq_set[IRQ_ENC_EARLY] = enc_present && enc_events.events.enc_tlast_early;
+    irq_set[IRQ_ENC_MISSING] = enc_present && enc_events.events.enc_tlast_missing;
+  end
+
+  always_comb begin
+    irq_clear = '0;
+    irq_enable_d = irq_enable_q;
+    if (register_write && request_index_q == INDEX_IRQ_STATUS) begin
+      irq_clear = request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0];
+    end
+    if (register_write && request_index_q == INDEX_IRQ_ENABLE) begin
+      irq_enable_d = (irq_enable_q & ~byte_mask[IRQ_SOURCES-1:0])
+          | (request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0]);
+    end
+  end
+
+  // A source firing in the cycle of its W1C write keeps its bit set.
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= IRQ_ENABLE_RESET;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  // Statistics
+  assign clear_counters = register_write && request_index_q == INDEX_CTRL
+      && request_strobe_q[0] && request_data_q[CTRL_CLEAR_COUNTERS];
+
+  always_comb begin
+    count_increment = '0;
+    count_increment[COUNT_DEC_FRAMES] = COUNT_W'(dec_events.events.dec_frame);
+    count_increment[COUNT_DEC_UNCORRECT] = COUNT_W'(dec_events.events.dec_uncorrectable);
+    count_increment[COUNT_DEC_INVALID] = COUNT_W'(dec_events.events.dec_desc_invalid);
+    count_increment[COUNT_DEC_EARLY] = COUNT_W'(dec_events.events.dec_tlast_early);
+    count_increment[COUNT_DEC_MISSING] = COUNT_W'(dec_events.events.dec_tlast_missing);
+    count_increment[COUNT_ENC_FRAMES] = COUNT_W'(enc_present && enc_events.events.enc_frame);
+    count_increment[COUNT_ENC_INVALID] = COUNT_W'(enc_present && enc_events.events.enc_desc_invalid);
+    count_increment[COUNT_ENC_EARLY] = COUNT_W'(enc_present && enc_events.events.enc_tlast_early);
+    count_increment[COUNT_ENC_MISSING] = COUNT_W'(enc_present && enc_events.events.enc_tlast_missing);
+    count_increment[COUNT_CORRECTED_ONES] = corrected_events.corrected_ones;
+    count_increment[COUNT_CORRECTED_ZEROS] = corrected_events.corrected_zeros;
+  end
+
+  if (STATS_EN) begin : g_counters
+    logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (!rst_n || clear_counters) count_q[c] <= '0;
+        else count_q[c] <= saturating_add(count_q[c], count_increment[c]);
+      end
+    end
+
+    assign count = count_q;
+  end else begin : g_no_counters
+    logic unused_counts;
+    assign unused_counts = ^{count_increment, clear_counters};
+    assign count = '0;
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+/* Helvellyn-FEC register map and profile table layout */
+#ifndef HV_FEC_REGS_H
+#define HV_FEC_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets */
+#define HV_FEC_ID 0x000u
+#define HV_FEC_BUILD 0x004u
+#define HV_FEC_CTRL 0x008u
+#define HV_FEC_STATUS 0x00Cu
+#define HV_FEC_IRQ_STATUS 0x010u
+#define HV_FEC_IRQ_ENABLE 0x014u
+#define HV_FEC_DEC_FRAMES 0x020u
+#define HV_FEC_DEC_UNCORRECT 0x024u
+#define HV_FEC_DEC_INVALID 0x028u
+#define HV_FEC_DEC_EARLY 0x02Cu
+#define HV_FEC_DEC_MISSING 0x030u
+#define HV_FEC_ENC_FRAMES 0x034u
+#define HV_FEC_ENC_INVALID 0x038u
+#define HV_FEC_ENC_EARLY 0x03Cu
+#define HV_FEC_ENC_MISSING 0x040u
+#define HV_FEC_CORRECTED_ONES 0x044u
+#define HV_FEC_CORRECTED_ZEROS 0x048u
+#define HV_FEC_TABLE_BANK0 0x800u
+#define HV_FEC_TABLE_BANK1 0xC00u
+
+/* ID */
+#define HV_FEC_ID_VALUE 0x48564643u
+
+/* BUILD */
+#define HV_FEC_BUILD_SYMBOLS_SHIFT 0
+#define HV_FEC_BUILD_SYMBOLS_MASK 0x000000FFu
+#define HV_FEC_BUILD_MAX_MEMORY_SHIFT 8
+#define HV_FEC_BUILD_MAX_MEMORY_MASK 0x0000FF00u
+#define HV_FEC_BUILD_STAGES_SHIFT 16
+#define HV_FEC_BUILD_STAGES_MASK 0x000F0000u
+#define HV_FEC_BUILD_ENCODER 0x00100000u
+#define HV_FEC_BUILD_STATISTICS 0x00200000u
+#define HV_FEC_BUILD_SHORTENING 0x00400000u
+#define HV_FEC_BUILD_SUPPORTED_K_SHIFT 24
+#define HV_FEC_BUILD_SUPPORTED_K_MASK 0x0F000000u
+
+/* CTRL */
+#define HV_FEC_CTRL_COMMIT 0x00000001u
+#define HV_FEC_CTRL_CLEAR_COUNTERS 0x00000002u
+
+/* STATUS */
+#define HV_FEC_STATUS_ACTIVE_BANK 0x00000001u
+#define HV_FEC_STATUS_COMMIT_PENDING 0x00000002u
+#define HV_FEC_STATUS_INACTIVE_LOCKED 0x00000004u
+#define HV_FEC_STATUS_COMMIT_ERROR 0x00000008u
+#define HV_FEC_STATUS_ERROR_PROFILE_SHIFT 8
+#define HV_FEC_STATUS_ERROR_PROFILE_MASK 0x00000700u
+#define HV_FEC_STATUS_ERROR_RULE_SHIFT 12
+#define HV_FEC_STATUS_ERROR_RULE_MASK 0x00007000u
+
+/* ERROR_RULE values */
+#define HV_FEC_RULE_SUPPORTED 1u
+#define HV_FEC_RULE_PARITY 2u
+#define HV_FEC_RULE_SPACING 3u
+#define HV_FEC_RULE_BANKING 4u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define HV_FEC_IRQ_COMMIT_DONE 0x00000001u
+#define HV_FEC_IRQ_COMMIT_FAIL 0x00000002u
+#define HV_FEC_IRQ_DEC_INVALID 0x00000004u
+#define HV_FEC_IRQ_DEC_EARLY 0x00000008u
+#define HV_FEC_IRQ_DEC_MISSING 0x00000010u
+#define HV_FEC_IRQ_DEC_UNCORRECTABLE 0x00000020u
+#define HV_FEC_IRQ_ENC_INVALID 0x00000040u
+#define HV_FEC_IRQ_ENC_EARLY 0x00000080u
+#define HV_FEC_IRQ_ENC_MISSING 0x00000100u
+#define HV_FEC_IRQ_ALL 0x000001FFu
+#define HV_FEC_IRQ_ENABLE_RESET 0x000001DEu
+
+/* Table banks */
+#define HV_FEC_BANKS 2u
+#define HV_FEC_PROFILES 8u
+#define HV_FEC_PROFILE_WORDS 32u
+#define HV_FEC_ROWS 3u
+#define HV_FEC_MAX_COLUMNS 24u
+#define HV_FEC_BANK_BYTES 0x400u
+#define HV_FEC_PROFILE_BYTES 0x80u
+
+/* Profile words */
+#define HV_FEC_CFG_WORD 0u
+#define HV_FEC_DELAY_FIRST_WORD 1u
+#define HV_FEC_DELAY_WORDS 18u
+#define HV_FEC_DELAYS_PER_WORD 4u
+#define HV_FEC_ROTATION_FIRST_WORD 19u
+#define HV_FEC_ROTATION_WORDS 12u
+#define HV_FEC_ROTATIONS_PER_WORD 6u
+
+/* CFG word */
+#define HV_FEC_CFG_ENABLE 0x00000001u
+#define HV_FEC_CFG_KSEL_SHIFT 4
+#define HV_FEC_CFG_KSEL_MASK 0x00000030u
+#define HV_FEC_CFG_MODULUS_SHIFT 8
+#define HV_FEC_CFG_MODULUS_MASK 0x00007F00u
+#define HV_FEC_CFG_OFFSET_SHIFT 16
+#define HV_FEC_CFG_OFFSET_MASK 0x00070000u
+
+/* KSEL values */
+#define HV_FEC_KSEL_6 0u
+#define HV_FEC_KSEL_12 1u
+#define HV_FEC_KSEL_18 2u
+#define HV_FEC_KSEL_24 3u
+
+/* Delay byte and rotation field */
+#define HV_FEC_DELAY_MASK 0xFFu
+#define HV_FEC_ROTATION_MASK 0x1Fu
+
+/* Byte offset of a profile word from the start of the register space */
+static inline uint32_t hv_fec_table_offset(unsigned bank, unsigned profile, unsigned word)
+{
+  return HV_FEC_TABLE_BANK0 + bank * HV_FEC_BANK_BYTES + profile * HV_FEC_PROFILE_BYTES + word * 4u;
+}
+
+static inline uint32_t hv_fec_cfg_word(unsigned enable, unsigned ksel, unsigned modulus,
+                                       unsigned offset)
+{
+  return (enable ? HV_FEC_CFG_ENABLE : 0u) |
+         (((uint32_t)ksel << HV_FEC_CFG_KSEL_SHIFT) & HV_FEC_CFG_KSEL_MASK) |
+         (((uint32_t)modulus << HV_FEC_CFG_MODULUS_SHIFT) & HV_FEC_CFG_MODULUS_MASK) |
+         (((uint32_t)offset << HV_FEC_CFG_OFFSET_SHIFT) & HV_FEC_CFG_OFFSET_MASK);
+}
+
+/* Mother delay e_M(row, column): word and bit position within the profile */
+static inline unsigned hv_fec_delay_word(unsigned row, unsigned column)
+{
+  return HV_FEC_DELAY_FIRST_WORD + (row * HV_FEC_MAX_COLUMNS + column) / HV_FEC_DELAYS_PER_WORD;
+}
+
+static inline unsigned hv_fec_delay_shift(unsigned row, unsigned column)
+{
+  return 8u * ((row * HV_FEC_MAX_COLUMNS + column) % HV_FEC_DELAYS_PER_WORD);
+}
+
+/* Rotation r(row, column): word and bit position within the profile */
+static inline unsigned hv_fec_rotation_word(unsigned row, unsigned column)
+{
+  return HV_FEC_ROTATION_FIRST_WORD +
+         (row * HV_FEC_MAX_COLUMNS + column) / HV_FEC_ROTATIONS_PER_WORD;
+}
+
+static inline unsigned hv_fec_rotation_shift(unsigned row, unsigned column)
+{
+  return 5u * ((row * HV_FEC_MAX_COLUMNS + column) % HV_FEC_ROTATIONS_PER_WORD);
+}
+
+/* STATUS fields after a refused commit */
+static inline unsigned hv_fec_error_profile(uint32_t status)
+{
+  return (status & HV_FEC_STATUS_ERROR_PROFILE_MASK) >> HV_FEC_STATUS_ERROR_PROFILE_SHIFT;
+}
+
+static inline unsigned hv_fec_error_rule(uint32_t status)
+{
+  return (status & HV_FEC_STATUS_ERROR_RULE_MASK) >> HV_FEC_STATUS_ERROR_RULE_SHIFT;
+}
+
+#endif
