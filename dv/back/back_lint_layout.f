@@ -1,0 +1,2 @@
++define+HV_LAYOUT
+-f dv/back/back_lint.f

@@ -1,0 +1,61 @@
+# Unit test of the decoder back end (hv_syndrome and hv_egress) behind a behavioural stage chain, in
+# Verilator and in the simulator, for the full and the layout build, and a lint and design-rule run
+# of the two units alone
+
+TESTS += back
+
+BACK_DIR := $(BUILD)/back
+BACK_PROFILES := $(sort $(wildcard dv/tests/cases/profiles/*.hex))
+BACK_PROFILES_LAYOUT := $(foreach file,$(BACK_PROFILES),$(if $(filter layout_%,$(notdir $(file))),$(file)))
+BACK_PROFILES_FULL := $(filter-out $(BACK_PROFILES_LAYOUT),$(BACK_PROFILES))
+
+# Checkers not yet in the shared list
+BACK_CHECKERS := $(filter-out $(shell cat $(CHECK_LIST)),rtl/check/hv_syndrome_checker.sv \
+  rtl/check/hv_egress_checker.sv rtl/check/hv_back_binds.sv)
+BACK_SOURCES := $(MACRO_MODELS) -f $(PRIM_LIST) -f $(CHECK_LIST) -f dv/back/tb_back.f $(BACK_CHECKERS)
+BACK_VERILATOR_SEEDS := 1 2 3
+
+# $(call back_size,NAME,DEFINES,PROFILES,SIMULATOR_SEED)
+define back_size
+	@test -n "$(3)" || { echo "no profile for the $(1) build"; exit 1; }
+	@printf '%s\n' $(3) > $(BACK_DIR)/profiles-$(1).txt
+	$(call verilator_binary,$(2) $(BACK_SOURCES),tb_back,$(BACK_DIR)/$(1)) \
+	  > $(BACK_DIR)/$(1)-build.log 2>&1 || { cat $(BACK_DIR)/$(1)-build.log; exit 1; }
+	for seed in $(BACK_VERILATOR_SEEDS); do \
+	  $(call expect_pass,$(call verilator_run,$(BACK_DIR)/$(1),tb_back,$$seed) \
+	    +profiles=$(BACK_DIR)/profiles-$(1).txt,$(BACK_DIR)/$(1)-verilator-$$seed.log); \
+	done
+	$(call expect_pass,$(call sim_run,$(2) $(BACK_SOURCES),tb_back,$(4)) \
+	  +profiles=$(BACK_DIR)/profiles-$(1).txt,$(BACK_DIR)/$(1)-sim-$(4).log)
+endef
+
+.PHONY: test-back
+test-back:
+	@mkdir -p $(BACK_DIR)
+	$(call back_size,full,,$(BACK_PROFILES_FULL),4)
+	$(call back_size,layout,+define+HV_LAYOUT,$(BACK_PROFILES_LAYOUT),5)
+	$(call expect_pass,$(call sim_run,-GSTATS_EN=0 $(BACK_SOURCES),tb_back,6) \
+	  +profiles=$(BACK_DIR)/profiles-full.txt,$(BACK_DIR)/no-stats-sim-6.log)
+	@echo PASS
+
+# Lint, format and design rules of the back end on its own, through a wrapper with flat ports
+BACK_FORMAT := rtl/hv_syndrome.sv rtl/hv_egress.sv rtl/check/hv_syndrome_checker.sv \
+  rtl/check/hv_egress_checker.sv rtl/check/hv_back_binds.sv $(sort $(wildcard dv/back/*.sv))
+
+.PHONY: lint-back elab-back
+lint-back:
+	$(VERIBLE_FORMAT) --verify --inplace $(BACK_FORMAT)
+	for define in "" +define+HV_LAYOUT; do \
+	  for stats in 1 0; do \
+	    $(VERILATOR) --lint-only -Wall --quiet $$define -GSTATS_EN=$$stats --top-module back_lint_top \
+	      $(LINT_WAIVERS) dv/back/back_lint.vlt $(MACRO_MODELS) -f dv/back/back_lint.f \
+	      -f $(CHECK_LIST) $(BACK_CHECKERS); \
+	    $(SLANG) $(SLANG_FLAGS) $$define -G STATS_EN=$$stats --top back_lint_top $(MACRO_MODELS) \
+	      -f dv/back/back_lint.f -f $(CHECK_LIST) $(BACK_CHECKERS); \
+	  done; \
+	done
+
+elab-back:
+	$(call elab_check,back_lint_top,dv/back/back_lint.f,,$(MACRO_MODELS),$(BACK_DIR)/elab)
+	$(call elab_check,back_lint_top,dv/back/back_lint.f,STATS_EN=0,$(MACRO_MODELS),$(BACK_DIR)/elab-no-stats)
+	$(call elab_check,back_lint_top,dv/back/back_lint_layout.f,,$(MACRO_MODELS),$(BACK_DIR)/elab-layout)

@@ -1,0 +1,86 @@
+// Assertions bound to hv_egress
+module hv_egress_checker
+  import hv_pkg::*;
+#(
+    parameter int unsigned FILL_W = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    advance_next,
+    input logic                    credit,
+    input logic                    advance,
+    input logic                    push,
+    input logic                    push_last,
+    input logic                    last_slot,
+    input logic   [    INFO_W-1:0] kept,
+    input logic   [    FILL_W-1:0] fill,
+    input event_t                  events,
+    input logic                    dec_out_tvalid,
+    input logic                    dec_out_tready,
+    input logic   [    BEAT_W-1:0] dec_out_tdata,
+    input logic                    dec_out_tlast,
+    input logic   [DEC_USER_W-1:0] dec_out_tuser
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // The reset is sampled like every other input, so the edge that ends it is not checked against
+  // values driven during reset. The formatter splits this line badly.
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
+  controls_known :
+  assert property (!$isunknown({advance_next, credit, advance, push, dec_out_tvalid}))
+  else $error("unknown flow or output control");
+
+  // Scheduler side
+  advance_needs_credit :
+  assert property (advance_next |-> credit)
+  else $error("advance without egress credit");
+
+  pushes_on_advance :
+  assert property (push |-> advance)
+  else $error("beat pushed outside an advance");
+
+  // Gearbox
+  fill_in_range :
+  assert property (32'(fill) <= BEAT_W)
+  else $error("gearbox fill %0d above a beat", fill);
+
+  last_slot_carries_no_bits :
+  assert property (last_slot |-> kept == '0)
+  else $error("a frame's last slot carries %0d information bits", kept);
+
+  // dec_out stream
+  output_holds :
+  assert property (dec_out_tvalid && !dec_out_tready |=> dec_out_tvalid && $stable(
+      {dec_out_tdata, dec_out_tlast, dec_out_tuser}
+  ))
+  else $error("dec_out beat dropped or changed before its transfer");
+
+  user_on_last_only :
+  assert property (dec_out_tvalid && !dec_out_tlast |-> dec_out_tuser == '0)
+  else $error("status on a beat that is not a frame's last");
+
+  // Reset is checked on the current value, without the default disable
+  quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !dec_out_tvalid)
+  else $error("dec_out_tvalid high in reset");
+
+  // Events
+  events_with_last_beat :
+  assert property (events != '0 |-> $past(push_last))
+  else $error("frame event without a frame's last beat");
+
+  frame_or_invalid :
+  assert property (!(events.dec_frame && events.dec_desc_invalid))
+  else $error("a frame counted both decoded and invalid");
+
+  decoder_events_only :
+  assert property (!events.enc_frame && !events.enc_desc_invalid && !events.enc_tlast_early &&
+      !events.enc_tlast_missing)
+  else $error("encoder event from the egress");
+
+endmodule

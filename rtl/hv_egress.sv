@@ -1,0 +1,371 @@
+// Information reorder, tail and shortening strip, 128-bit gearbox and output FIFO of the decoder
+//
+// Each frame slot gives its information bits below the frame's B, and a gearbox packs them into
+// 128-bit beats. The gearbox releases a beat only once a bit past it has arrived, so a frame's
+// final beat, full or partial, stays in it until the frame's last slot brings the syndrome weight
+// and leaves with tlast and the status. Beats wait in an output FIFO, and the credit to the frame
+// scheduler keeps room in it for every beat that an advance can still bring.
+module hv_egress
+  import hv_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+           hv_flow_if.egress                    flow,
+           hv_decision_if.sink                  decision,
+    output logic                                dec_out_tvalid,
+    input  logic                                dec_out_tready,
+    output logic               [    BEAT_W-1:0] dec_out_tdata,
+    output logic                                dec_out_tlast,
+    output logic               [DEC_USER_W-1:0] dec_out_tuser,
+           hv_event_if.source                   events
+);
+
+  localparam int unsigned KSELS = 4;
+  localparam int unsigned FILL_W = $clog2(BEAT_W + MAX_INFO_BITS + 1);
+  localparam int unsigned GEAR_W = BEAT_W + MAX_INFO_BITS;
+  localparam int unsigned FINE_SHIFT_W = 4;
+  localparam int unsigned COARSE_SHIFT_W = FILL_W - FINE_SHIFT_W;
+  localparam int unsigned FINE_W = MAX_INFO_BITS + 2 ** FINE_SHIFT_W - 1;
+
+  // Output FIFO. Beats enter only in advance cycles, one at most, so the credit needs room for the
+  // advance already decided when the scheduler sees it drop and for the one it starts on seeing it.
+  localparam int unsigned OUTPUT_DEPTH = 16;
+  localparam int unsigned CREDIT_RESERVE = 2;
+  localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+
+  // Information bits per slot
+  localparam int unsigned INFO_6 = info_bits_of(KSEL_6);
+  localparam int unsigned INFO_12 = info_bits_of(KSEL_12);
+  localparam int unsigned INFO_18 = info_bits_of(KSEL_18);
+  localparam int unsigned INFO_24 = info_bits_of(KSEL_24);
+
+  // What a slot does in the gearbox
+  typedef struct packed {
+    logic slot;
+    logic first;
+    logic emit;
+    logic flush;
+    logic marker;
+  } step_t;
+
+  typedef struct packed {
+    logic last;
+    dec_status_t user;
+    logic [BEAT_W-1:0] data;
+  } beat_t;
+
+  // Frame fields in use
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    ksel_e ksel;
+    logic [SLOT_INDEX_W-1:0] forced_slot;
+    logic [INFO_W-1:0] forced_info;
+  } frame_t;
+
+  // Advance copy
+  logic advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= flow.advance_next;
+    end
+  end
+
+  // Stage 1: decisions in
+  slot_tag_t s1_tag;
+  logic [SLOT_SYMBOLS-1:0] s1_hard;
+  logic [WEIGHT_W-1:0] s1_weight;
+  frame_t s1_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_tag <= '0;
+    end else if (advance) begin
+      s1_tag <= decision.tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s1_hard   <= decision.hard;
+      s1_weight <= decision.syndrome_weight;
+      if (decision.record_valid) begin
+        s1_frame.tag <= decision.record.tag;
+        s1_frame.ksel <= decision.record.profile.ksel;
+        s1_frame.forced_slot <= decision.record.forced_slot;
+        s1_frame.forced_info <= decision.record.forced_info;
+      end
+    end
+  end
+
+  logic unused_record;
+  assign unused_record = ^decision.record;
+
+  // Information positions in ascending symbol order
+  logic [KSELS-1:0][MAX_INFO_BITS-1:0] kind_info;
+
+  for (genvar kind = 0; kind < KSELS; kind++) begin : g_info
+    if (ksel_supported(ksel_e'(kind))) begin : g_supported
+      localparam int unsigned Columns = columns_of(ksel_e'(kind));
+      localparam int unsigned Delta = delta_of(ksel_e'(kind));
+      localparam int unsigned Parity0 = parity_column(ksel_e'(kind), 0);
+      localparam int unsigned Parity1 = parity_column(ksel_e'(kind), 1);
+      localparam int unsigned Parity2 = parity_column(ksel_e'(kind), 2);
+
+      always_comb begin
+        int unsigned position;
+        position = 0;
+        kind_info[kind] = '0;
+        for (int unsigned column = 0; column < Columns; column++) begin
+          if (column != Parity0 && column != Parity1 && column != Parity2) begin
+            for (int unsigned lane = 0; lane < Delta; lane++) begin
+              kind_info[kind][position] = s1_hard[column*Delta+lane];
+              position++;
+            end
+          end
+        end
+      end
+    end else begin : g_unsupported
+      assign kind_info[kind] = '0;
+    end
+  end
+
+  // Bits kept from this slot: all of them before forced_slot, forced_info of them there
+  logic [INFO_W-1:0] slot_bits;
+  logic [INFO_W-1:0] kept;
+  logic [MAX_INFO_BITS-1:0] kept_info;
+
+  always_comb begin
+    case (s1_frame.ksel)
+      KSEL_6:  slot_bits = INFO_W'(INFO_6);
+      KSEL_12: slot_bits = INFO_W'(INFO_12);
+      KSEL_18: slot_bits = INFO_W'(INFO_18);
+      default: slot_bits = INFO_W'(INFO_24);
+    endcase
+
+    if (s1_tag.index < s1_frame.forced_slot) begin
+      kept = slot_bits;
+    end else if (s1_tag.index == s1_frame.forced_slot) begin
+      kept = s1_frame.forced_info;
+    end else begin
+      kept = '0;
+    end
+
+    for (int unsigned bit_index = 0; bit_index < MAX_INFO_BITS; bit_index++) begin
+      kept_info[bit_index] = kind_info[s1_frame.ksel][bit_index] && bit_index < 32'(kept);
+    end
+  end
+
+  // Gearbox fill. A beat leaves once the fill passes BEAT_W, so the fill after a slot is 0 to
+  // BEAT_W and the frame's final beat is still held when the last slot arrives.
+  logic [FILL_W-1:0] fill;
+  logic [FILL_W-1:0] fill_before;
+  logic [FILL_W-1:0] fill_total;
+  logic emit;
+
+  assign fill_before = s1_tag.first ? '0 : fill;
+  assign fill_total = fill_before + FILL_W'(kept);
+  assign emit = fill_total > FILL_W'(BEAT_W);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill <= '0;
+    end else if (advance && s1_tag.valid) begin
+      fill <= emit ? fill_total - FILL_W'(BEAT_W) : fill_total;
+    end
+  end
+
+  // Frame status, complete on the last slot
+  step_t step;
+  dec_status_t status;
+
+  always_comb begin
+    step.slot = s1_tag.valid;
+    step.first = s1_tag.first;
+    step.emit = s1_tag.valid && emit;
+    step.flush = s1_tag.valid && s1_tag.last;
+    step.marker = s1_tag.error;
+
+    status = '0;
+    status.tag = s1_frame.tag;
+    if (s1_tag.error) begin
+      status.desc_invalid = 1'b1;
+    end else begin
+      status.uncorrectable = s1_weight != '0;
+      status.tlast_early = s1_tag.tlast_early;
+      status.tlast_missing = s1_tag.tlast_missing;
+      status.syndrome_weight = s1_weight;
+    end
+  end
+
+  // Stage 2: fine shift
+  step_t s2_step;
+  dec_status_t s2_status;
+  logic [MAX_INFO_BITS-1:0] s2_info;
+  logic [FILL_W-1:0] s2_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_step <= '0;
+    end else if (advance) begin
+      s2_step <= step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s2_status <= status;
+      s2_info   <= kept_info;
+      s2_shift  <= fill_before;
+    end
+  end
+
+  // Stage 3: coarse shift
+  step_t s3_step;
+  dec_status_t s3_status;
+  logic [FINE_W-1:0] s3_info;
+  logic [COARSE_SHIFT_W-1:0] s3_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_step <= '0;
+    end else if (advance) begin
+      s3_step <= s2_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s3_status <= s2_status;
+      s3_info   <= FINE_W'(s2_info) << s2_shift[FINE_SHIFT_W-1:0];
+      s3_shift  <= s2_shift[FILL_W-1:FINE_SHIFT_W];
+    end
+  end
+
+  // Stage 4: merge with the bits held
+  step_t s4_step;
+  dec_status_t s4_status;
+  logic [GEAR_W-1:0] s4_info;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_step <= '0;
+    end else if (advance) begin
+      s4_step <= s3_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s4_status <= s3_status;
+      s4_info   <= GEAR_W'(s3_info) << {s3_shift, FINE_SHIFT_W'(0)};
+    end
+  end
+
+  logic [BEAT_W-1:0] held;
+  logic [GEAR_W-1:0] gear;
+
+  assign gear = (s4_step.first ? '0 : GEAR_W'(held)) | s4_info;
+
+  always_ff @(posedge clk) begin
+    if (advance && s4_step.slot) begin
+      held <= s4_step.emit ? BEAT_W'(gear[GEAR_W-1:BEAT_W]) : gear[BEAT_W-1:0];
+    end
+  end
+
+  // Stage 5: beat to the FIFO
+  logic  s5_valid;
+  beat_t s5_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else if (advance) begin
+      s5_valid <= s4_step.emit || s4_step.flush || s4_step.marker;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s5_beat.last <= s4_step.flush || s4_step.marker;
+      s5_beat.user <= s4_step.flush || s4_step.marker ? s4_status : '0;
+      s5_beat.data <= s4_step.marker ? '0 : gear[BEAT_W-1:0];
+    end
+  end
+
+  // Output FIFO
+  logic push;
+  logic pop;
+  logic output_empty;
+  logic unused_full;
+  logic [OUTPUT_COUNT_W-1:0] output_count;
+  beat_t output_beat;
+
+  // A beat written in an advance is valid on dec_out in the next cycle, so the five stages and the
+  // write make EGRESS_LATENCY at continuous advance
+  assign push = advance && s5_valid;
+  assign pop  = dec_out_tvalid && dec_out_tready;
+
+  hv_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUTPUT_DEPTH)
+  ) output_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(s5_beat),
+      .pop      (pop),
+      .pop_data (output_beat),
+      .full     (unused_full),
+      .empty    (output_empty),
+      .count    (output_count)
+  );
+
+  // Low from the first cycle that reset is sampled low, before the FIFO count clears
+  assign dec_out_tvalid = rst_n && !output_empty;
+  assign dec_out_tdata  = output_beat.data;
+  assign dec_out_tlast  = output_beat.last;
+  assign dec_out_tuser  = output_beat.user;
+
+  // Credit
+  logic [OUTPUT_COUNT_W:0] count_next;
+  logic credit;
+
+  assign count_next = (OUTPUT_COUNT_W + 1)'(output_count) + (OUTPUT_COUNT_W + 1)'(push) -
+      (OUTPUT_COUNT_W + 1)'(pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit <= 1'b0;
+    end else begin
+      credit <= count_next <= (OUTPUT_COUNT_W + 1)'(OUTPUT_DEPTH - CREDIT_RESERVE);
+    end
+  end
+
+  assign flow.credit = credit;
+
+  // Frame events, when the frame's last beat enters the FIFO
+  event_t frame_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_events <= '0;
+    end else begin
+      frame_events <= '0;
+      if (push && s5_beat.last) begin
+        frame_events.dec_frame <= !s5_beat.user.desc_invalid;
+        frame_events.dec_uncorrectable <= s5_beat.user.uncorrectable;
+        frame_events.dec_desc_invalid <= s5_beat.user.desc_invalid;
+        frame_events.dec_tlast_early <= s5_beat.user.tlast_early;
+        frame_events.dec_tlast_missing <= s5_beat.user.tlast_missing;
+      end
+    end
+  end
+
+  assign events.events = frame_events;
+  assign events.corrected_ones = '0;
+  assign events.corrected_zeros = '0;
+
+endmodule
