@@ -1,0 +1,184 @@
+// Layered offset min-sum decoder
+#include "hv_code.h"
+
+#include <algorithm>
+#include <cstdlib>
+#include <cstring>
+
+namespace hv {
+namespace {
+
+int saturate(int value, int limit) { return std::min(std::max(value, -limit), limit); }
+
+// Magnitudes of a stored record after the offset, ready for the check-to-variable messages
+struct Summary {
+  int magnitude_min1;
+  int magnitude_min2;
+  int position;
+  int parity;
+  const uint8_t *sign;
+  int stride;
+
+  Summary(const hv_check_record &record, int row, int lane, int delta, int offset)
+      : magnitude_min1(std::max(record.min1[row][lane] - offset, 0)),
+        magnitude_min2(std::max(record.min2[row][lane] - offset, 0)),
+        position(record.position[row][lane]),
+        parity(record.parity[row][lane]),
+        sign(&record.sign[row][lane]),
+        stride(delta) {}
+
+  int message(int column) const {
+    int magnitude = column == position ? magnitude_min2 : magnitude_min1;
+    return (parity ^ sign[column * stride]) ? -magnitude : magnitude;
+  }
+};
+
+// One stage over the frame. A check slot reads all its posteriors before it writes any, so it is
+// processed at once even for a table whose variables would collide.
+void run_stage(const Code &code, int length, const uint8_t *forced, int *posterior, const hv_check_record *old_records,
+               hv_check_record *new_records) {
+  const int symbols = code.symbols;
+  const int columns = code.columns;
+  const int checks = HV_ROWS * code.delta;
+  std::vector<int> index(size_t(checks) * columns);
+  std::vector<int> difference(size_t(checks) * columns);
+
+  // A zero record gives zero old messages, as stage 0 requires
+  static const hv_check_record zero_record{};
+
+  for (int x = 0; x < length; x++) {
+    const hv_check_record &old_record = old_records ? old_records[x] : zero_record;
+    hv_check_record &record = new_records[x];
+    std::memset(&record, 0, sizeof record);
+
+    // Variable-to-check messages and summaries
+    for (int j = 0; j < HV_ROWS; j++) {
+      for (int d = 0; d < code.delta; d++) {
+        const Edge *edges = &code.edge(j, d, 0);
+        int *edge_index = &index[size_t(j * code.delta + d) * columns];
+        int *edge_difference = &difference[size_t(j * code.delta + d) * columns];
+        Summary previous(old_record, j, d, code.delta, code.offset);
+        int min1 = kMagnitudeMax + 1;
+        int min2 = kMagnitudeMax + 1;
+        int position = 0;
+        int parity = 0;
+
+        for (int k = 0; k < columns; k++) {
+          int y = x - edges[k].delay;
+          int sign = 0;
+          int magnitude = kMagnitudeMax;
+          edge_index[k] = -1;
+          if (y >= 0) {
+            edge_index[k] = y * symbols + edges[k].symbol;
+            edge_difference[k] = posterior[edge_index[k]] - previous.message(k);
+            sign = edge_difference[k] < 0;
+            magnitude = std::min(std::abs(edge_difference[k]), kMagnitudeMax);
+          }
+
+          // The lowest column wins a tie for min1
+          bool lower = magnitude < min1;
+          min2 = lower ? min1 : std::min(min2, magnitude);
+          position = lower ? k : position;
+          min1 = lower ? magnitude : min1;
+          parity ^= sign;
+          record.sign[j][k * code.delta + d] = uint8_t(sign);
+        }
+
+        record.min1[j][d] = uint8_t(min1);
+        record.min2[j][d] = uint8_t(min2);
+        record.position[j][d] = uint8_t(position);
+        record.parity[j][d] = uint8_t(parity);
+      }
+    }
+
+    // Posterior updates
+    for (int j = 0; j < HV_ROWS; j++) {
+      for (int d = 0; d < code.delta; d++) {
+        Summary summary(record, j, d, code.delta, code.offset);
+        int *edge_index = &index[size_t(j * code.delta + d) * columns];
+        int *edge_difference = &difference[size_t(j * code.delta + d) * columns];
+        for (int k = 0; k < columns; k++)
+          if (edge_index[k] >= 0) edge_difference[k] = saturate(edge_difference[k] + summary.message(k), kPosteriorMax);
+      }
+    }
+    for (size_t n = 0; n < index.size(); n++)
+      if (index[n] >= 0 && !forced[index[n]]) posterior[index[n]] = difference[n];
+  }
+}
+
+std::vector<int> initial_posterior(const Code &code, const Geometry &geometry, const int8_t *llr,
+                                   const uint8_t *forced) {
+  size_t count = size_t(geometry.length) * code.symbols;
+  std::vector<int> posterior(count);
+  for (size_t n = 0; n < count; n++) posterior[n] = forced[n] ? kPosteriorMax : saturate(llr[n], kLlrMax);
+  return posterior;
+}
+
+}  // namespace
+}  // namespace hv
+
+using namespace hv;
+
+extern "C" {
+
+void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length, int shorten,
+                    const int8_t *posterior_in, const hv_check_record *record_in, int8_t *posterior_out,
+                    hv_check_record *record_out) {
+  Code code = make_code(*build, *profile);
+  Geometry geometry = make_geometry(code, length, shorten);
+  std::vector<uint8_t> forced = forced_symbols(code, geometry);
+
+  std::vector<int> posterior(posterior_in, posterior_in + size_t(length) * code.symbols);
+  run_stage(code, length, forced.data(), posterior.data(), record_in, record_out);
+  for (size_t n = 0; n < posterior.size(); n++) posterior_out[n] = int8_t(posterior[n]);
+}
+
+void hv_decode(const hv_build *build, const hv_profile *profile, int length, int shorten, const int8_t *llr,
+               uint8_t *info, hv_frame_status *status) {
+  std::memset(status, 0, sizeof *status);
+  int user_bits = 0;
+  if (hv_frame_geometry(build, profile, length, shorten, nullptr, nullptr, &user_bits) != 0) {
+    status->desc_invalid = 1;
+    return;
+  }
+
+  Code code = make_code(*build, *profile);
+  Geometry geometry = make_geometry(code, length, shorten);
+  std::vector<uint8_t> forced = forced_symbols(code, geometry);
+  std::vector<int> posterior = initial_posterior(code, geometry, llr, forced.data());
+
+  // Stages
+  std::vector<hv_check_record> records_a(length);
+  std::vector<hv_check_record> records_b(length);
+  hv_check_record *old_records = nullptr;
+  hv_check_record *new_records = records_a.data();
+  for (int n = 0; n < build->stages; n++) {
+    run_stage(code, length, forced.data(), posterior.data(), old_records, new_records);
+    old_records = new_records;
+    new_records = new_records == records_a.data() ? records_b.data() : records_a.data();
+  }
+
+  // Decisions and corrected counts
+  size_t count = posterior.size();
+  std::vector<uint8_t> hard((count + 7) / 8, 0);
+  for (size_t n = 0; n < count; n++) {
+    int decision = posterior[n] < 0;
+    int channel = !forced[n] && llr[n] < 0;
+    if (decision) put_bit(hard.data(), long(n), 1);
+    if (channel && !decision) status->corrected_ones++;
+    if (!channel && decision) status->corrected_zeros++;
+  }
+
+  // Information in frame order
+  std::memset(info, 0, (size_t(user_bits) + 7) / 8);
+  for (long b = 0; b < user_bits; b++) {
+    long slot = b / code.info_per_slot;
+    long symbol = slot * code.symbols + code.info_symbol[b % code.info_per_slot];
+    if (get_bit(hard.data(), symbol)) put_bit(info, b, 1);
+  }
+
+  status->syndrome_weight = hv_syndrome_weight(build, profile, length, hard.data());
+  status->uncorrectable = status->syndrome_weight != 0;
+}
+
+}  // extern "C"
