@@ -408,7 +408,10 @@ word        field     bits
 31          -         unused
 ==========  ========  ==========================================================
 
-Table words read back as written. Their contents are undefined after reset.
+Table words read back as written. Their contents are undefined after reset,
+and a commit reads the CFG word of all eight profiles, so software writes the
+CFG word of every profile of a bank (with ENABLE clear where unused) before its
+first commit. Address bits 1:0 are ignored.
 
 Tables and commit
 -----------------
@@ -420,8 +423,8 @@ inactive bank's stamp, reduces the mother delays modulo M and checks every
 enabled profile against the rules. A commit completes within 4,096 cycles once
 the bank is free.
 
-* On success the committed bank becomes active, COMMIT_ERROR is cleared and
-  COMMIT_DONE is raised.
+* On success the committed bank becomes active, COMMIT_ERROR,
+  ERROR_PROFILE and ERROR_RULE are cleared and COMMIT_DONE is raised.
 * On failure the active bank is unchanged, COMMIT_ERROR is set,
   ERROR_PROFILE and ERROR_RULE name the lowest failing profile and its first
   failing rule, and COMMIT_FAIL is raised.
@@ -438,7 +441,8 @@ parameters.
 
 A table bank is locked while it is active, while a commit of it is pending,
 and while a queued or prepared descriptor carries its stamp
-(STATUS.INACTIVE_LOCKED shows this for the inactive bank). A write to a locked
+(STATUS.INACTIVE_LOCKED shows the last of these for the inactive bank, and
+COMMIT_PENDING the one before). A write to a locked
 bank returns PSLVERR and changes nothing. The old bank therefore becomes
 writable as soon as the descriptors that name it have been prepared, and at
 once when the descriptor FIFOs are empty. A write of CTRL.COMMIT while a
@@ -482,17 +486,23 @@ frames of one beat),
 Each cycle in which the decoder does not advance adds one cycle. The internal
 signal ``advance`` of ``hv_fec_top`` is high in every cycle in which the
 decoder advances, and a testbench may observe it. With the output FIFO empty
-ahead of the tlast beat, L minus the number of cycles between the two events
-in which ``advance`` was low equals the formula. For frames with B > 128 the
-first beat is valid L + 1 cycles after slot 0 is accepted, under the same
-conditions.
+ahead of the tlast beat, L minus the number of cycles between the two events in
+which ``advance`` was low equals the formula. The one exception is a slot N - 1
+accepted into an empty input buffer after a gap inside its frame: the decoder
+then idles for one cycle that does not delay the slot, and the difference is
+the formula plus one. For frames with B > 128 the first beat is valid L + 1
+cycles after slot 0 is accepted, under the same conditions and with the
+descriptor accepted at least 20 cycles before slot 0.
 
 With descriptors queued ahead, frames back to back and the output always
 ready, the decoder accepts an LLR slot in at least 98% of cycles. The encoder
 emits one coded slot per cycle while its input and output allow. With
-``enc_out_tready`` high, coded slot t is valid ENCODER_LATENCY = 4 cycles after
-the cycle in which the info beat that completes slot t's information is
-accepted, and a tail slot one cycle after the slot before it.
+``enc_out_tready`` high, coded slot t is valid in cycle
+max(A_t + ENCODER_LATENCY, V_(t-1) + 1), with ENCODER_LATENCY = 4. Here V_(t-1)
+is the cycle in which slot t - 1 was valid, and A_t is the cycle in which the
+info beat holding slot t's last information bit is accepted: the tlast beat
+when an early tlast cut that bit off, the single ignored beat for slot 0 of a
+frame with B = 0, and no constraint for a slot without information.
 
 Build parameters
 ----------------
