@@ -31,7 +31,8 @@ module hv_desc_prep
     output logic          [SLOT_SYMBOLS-1:0] record_information
 );
 
-  localparam int unsigned CAPACITY_W = FRAME_LEN_W + INFO_W;
+  // One bit over the user bits, so that S above D * k_slot shows in the compare
+  localparam int unsigned CAPACITY_W = BITS_W + 1;
   localparam int unsigned STEP_W = $clog2(SLOT_INDEX_W);
   localparam int unsigned KSEL_COUNT = 4;
 

@@ -39,7 +39,8 @@ module hv_shift_net #(
     return symbol / delta_of(kind);
   endfunction
 
-  logic [STEPS:0][SLOT_SYMBOLS-1:0][WIDTH-1:0] step_lanes;
+  // Split so that a coverage build does not see one variable feeding itself
+  logic [STEPS:0][SLOT_SYMBOLS-1:0][WIDTH-1:0] step_lanes  /* verilator split_var */;
 
   assign step_lanes[0] = lanes_in;
 

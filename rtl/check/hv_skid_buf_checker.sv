@@ -39,4 +39,47 @@ module hv_skid_buf_checker #(
   assert property (out_ready |=> in_ready)
   else $error("in_ready low after a cycle of out_ready");
 
+  // Occupancy, and the cycles of out_ready that each word inside has waited through, oldest first
+  localparam int unsigned CAPACITY = 2;
+
+  logic in_fire;
+  logic out_fire;
+  logic [1:0] occupancy;
+  logic [1:0] ready_waits[CAPACITY];
+
+  assign in_fire  = in_valid && in_ready;
+  assign out_fire = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupancy   <= '0;
+      ready_waits <= '{default: '0};
+    end else begin
+      occupancy <= occupancy + 2'(in_fire) - 2'(out_fire);
+      if (out_fire) begin
+        ready_waits[0] <= occupancy == 2'd2 ? ready_waits[1] + 1'b1 : '0;
+        ready_waits[1] <= '0;
+      end else if (in_fire) begin
+        ready_waits[occupancy[0]] <= '0;
+      end
+    end
+  end
+
+  occupancy_in_range :
+  assert property (32'(occupancy) <= CAPACITY)
+  else $error("%0d words inside a two-entry buffer", $sampled(occupancy));
+
+  valid_matches_occupancy :
+  assert property (out_valid == (occupancy != '0))
+  else $error("out_valid %0b with %0d words inside", $sampled(out_valid), $sampled(occupancy));
+
+  ready_matches_occupancy :
+  assert property (in_ready == (32'(occupancy) < CAPACITY))
+  else $error("in_ready %0b with %0d words inside", $sampled(in_ready), $sampled(occupancy));
+
+  // Progress: a word leaves by its second cycle of out_ready
+  word_leaves_in_time :
+  assert property (ready_waits[0] <= 2'd1 && ready_waits[1] <= 2'd1)
+  else $error("a word waited through more than one cycle of out_ready");
+
 endmodule

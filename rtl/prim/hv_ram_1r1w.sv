@@ -40,7 +40,10 @@ module hv_ram_1r1w
 
   if (DEPTH * WIDTH <= FLOP_ARRAY_MAX_BITS) begin : g_flops
 
-    logic [WIDTH-1:0] storage[DEPTH];
+    localparam int unsigned ROWS = 2 ** ADDRESS_WIDTH;
+
+    logic [WIDTH-1:0] storage [DEPTH];
+    logic [WIDTH-1:0] row_data[ ROWS];
 
     always_ff @(posedge clk) begin
       if (write_enable) begin
@@ -48,9 +51,18 @@ module hv_ram_1r1w
       end
     end
 
+    // Addresses past DEPTH read zero, so the read select is defined for every address value
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      if (row < DEPTH) begin : g_stored
+        assign row_data[row] = storage[row];
+      end else begin : g_empty
+        assign row_data[row] = '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (read_enable) begin
-        read_data <= storage[read_address];
+        read_data <= row_data[read_address];
       end
     end
 

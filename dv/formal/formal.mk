@@ -1,0 +1,126 @@
+# Formal proofs of the primitives, the register file, the egress and the encoder descriptor queue,
+# and the checks of their SVA twins
+
+SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+
+# Each proof is one task of one .sby file, named like the proof
+FORMAL_FIFO := fifo_flops fifo_flops_odd fifo_ram fifo_ram_odd
+FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
+FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue
+$(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
+$(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
+skid_buf.sby := dv/formal/hv_skid_buf.sby
+regs_bank_lock.sby := dv/formal/hv_regs.sby
+enc_desc_queue.sby := dv/formal/hv_enc_desc.sby
+
+.PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS))
+
+# A proof passes only when SymbiYosys reports PASS. FAIL, ERROR, UNKNOWN and a timeout all fail.
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if $(MAKE) --no-print-directory formal-$$proof > $(FORMAL_DIR)/$$proof.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "passed  $$proof"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAILED  $$proof (see $(FORMAL_DIR)/$$proof.log)"; \
+	    tail -n 5 $(FORMAL_DIR)/$$proof.log | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# yosys-abc hangs on a long TMPDIR
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	TMPDIR=/tmp timeout 900 $(SBY) -f $($*.sby) -d $(FORMAL_DIR)/$* $*
+	@grep -q '^PASS' $(FORMAL_DIR)/$*/status || { cat $(FORMAL_DIR)/$*/status; exit 1; }
+
+# SVA twins: lint with the checkers, then the unit tests with the twins bound, in Verilator and in
+# the simulator
+FORMAL_PRIM_TWINS := rtl/check/hv_fifo_formal_checker.sv rtl/check/hv_skid_buf_formal_checker.sv \
+  rtl/check/hv_prim_formal_binds.sv
+FORMAL_REGS_TWINS := rtl/check/hv_regs_formal_checker.sv rtl/check/hv_regs_formal_binds.sv
+FORMAL_EGRESS_TWINS := rtl/check/hv_egress_formal_checker.sv rtl/check/hv_egress_formal_binds.sv
+FORMAL_ENC_TWINS := rtl/check/hv_enc_desc_formal_checker.sv rtl/check/hv_enc_desc_formal_binds.sv
+FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS)
+# Each unit with the primitive checkers and its own, so that checkers of units still being written
+# stay out of these builds
+FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
+  rtl/check/hv_skid_buf_checker.sv rtl/check/hv_prim_binds.sv
+FORMAL_CHECKS := $(MACRO_MODELS) -f $(PRIM_LIST) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
+# The lint wrappers' lists bring the primitives themselves
+FORMAL_WRAPPER_CHECKS := $(MACRO_MODELS) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
+FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
+FORMAL_BACK_CHECKS := rtl/check/hv_syndrome_checker.sv rtl/check/hv_egress_checker.sv \
+  rtl/check/hv_back_binds.sv $(FORMAL_EGRESS_TWINS)
+FORMAL_ENC_CHECKS := rtl/check/hv_encoder_checker.sv rtl/check/hv_encoder_binds.sv $(FORMAL_ENC_TWINS)
+FORMAL_SVA_DIR := $(FORMAL_DIR)/sva
+FORMAL_SVA_SEED := 1
+FORMAL_PRIM_SOURCES := $(FORMAL_CHECKS) -f dv/prim/tb_prim_fifo.f
+FORMAL_REGS_SOURCES := dv/regs/tb_regs.vlt $(FORMAL_CHECKS) $(FORMAL_REGS_CHECKS) \
+  -f dv/regs/tb_regs.f
+FORMAL_BACK_SOURCES := $(FORMAL_CHECKS) -f dv/back/tb_back.f $(FORMAL_BACK_CHECKS)
+FORMAL_BACK_FULL := +profiles=$(FORMAL_SVA_DIR)/profiles-full.txt
+FORMAL_BACK_LAYOUT := +profiles=$(FORMAL_SVA_DIR)/profiles-layout.txt
+FORMAL_BACK_LAYOUT_SOURCES := +define+HV_LAYOUT $(FORMAL_BACK_SOURCES)
+FORMAL_ENC_SOURCES := $(FORMAL_CHECKS) $(FORMAL_ENC_CHECKS) -f dv/enc/tb_enc.f
+FORMAL_ENC_C := $(ENC_CFLAGS) $(ENC_DPI)
+FORMAL_ENC_DPI := -Idv/model $(ENC_DPI)
+FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
+  +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
+
+# The register file has no flat wrapper, so its twins are linted inside its testbench, and only
+# messages about the twins count.
+formal-sva:
+	@mkdir -p $(FORMAL_SVA_DIR)
+	$(VERIBLE_FORMAT) --verify --inplace $(FORMAL_TWINS) rtl/check/hv_skid_buf_checker.sv \
+	  $(sort $(wildcard dv/formal/*.sv))
+	for params in "" "-GDEPTH=300 -GWIDTH=16" "-GDEPTH=50 -GWIDTH=100"; do \
+	  $(VERILATOR) --lint-only -Wall --quiet --top-module hv_fifo $$params $(LINT_WAIVERS) \
+	    $(FORMAL_CHECKS); \
+	  $(SLANG) $(SLANG_FLAGS) --top hv_fifo $$params $(FORMAL_CHECKS); \
+	done
+	$(VERILATOR) --lint-only -Wall --quiet --top-module hv_skid_buf $(LINT_WAIVERS) \
+	  $(FORMAL_CHECKS)
+	$(SLANG) $(SLANG_FLAGS) --top hv_skid_buf $(FORMAL_CHECKS)
+	for define in "" +define+HV_LAYOUT; do \
+	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module back_lint_top $(LINT_WAIVERS) \
+	    dv/back/back_lint.vlt $(FORMAL_WRAPPER_CHECKS) -f dv/back/back_lint.f $(FORMAL_BACK_CHECKS); \
+	  $(SLANG) $(SLANG_FLAGS) $$define --top back_lint_top $(FORMAL_WRAPPER_CHECKS) \
+	    -f dv/back/back_lint.f $(FORMAL_BACK_CHECKS); \
+	done
+	for define in "" +define+HV_LAYOUT; do \
+	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module enc_lint_top $(LINT_WAIVERS) \
+	    dv/enc/enc_lint.vlt $(FORMAL_WRAPPER_CHECKS) -f dv/enc/enc_lint.f $(FORMAL_ENC_CHECKS); \
+	  $(SLANG) $(SLANG_FLAGS) $$define --top enc_lint_top $(FORMAL_WRAPPER_CHECKS) \
+	    -f dv/enc/enc_lint.f $(FORMAL_ENC_CHECKS); \
+	done
+	$(VERILATOR) --lint-only -Wall --timing --top-module tb_regs $(LINT_WAIVERS) \
+	  $(FORMAL_REGS_SOURCES) > $(FORMAL_SVA_DIR)/regs-lint.log 2>&1 || true
+	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/regs-lint.log
+	$(SLANG) $(SLANG_FLAGS) --top tb_regs $(filter-out %.vlt,$(FORMAL_REGS_SOURCES)) \
+	  > $(FORMAL_SVA_DIR)/regs-slang.log 2>&1 || true
+	! grep -A2 -E '_formal_[a-z]+\.sv:[0-9]+' $(FORMAL_SVA_DIR)/regs-slang.log
+	$(call formal_sva_run,prim,$(FORMAL_PRIM_SOURCES),tb_prim_fifo,,,)
+	$(call formal_sva_run,regs,$(FORMAL_REGS_SOURCES),tb_regs,,,)
+	@printf '%s\n' $(BACK_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-full.txt
+	@printf '%s\n' $(BACK_PROFILES_LAYOUT) > $(FORMAL_SVA_DIR)/profiles-layout.txt
+	$(call formal_sva_run,back,$(FORMAL_BACK_SOURCES),tb_back,$(FORMAL_BACK_FULL),,)
+	$(call formal_sva_run,back-layout,$(FORMAL_BACK_LAYOUT_SOURCES),tb_back,$(FORMAL_BACK_LAYOUT),,)
+	@printf '%s\n' $(ENC_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-enc.txt
+	$(call formal_sva_run,enc,$(FORMAL_ENC_SOURCES),tb_enc,$(FORMAL_ENC_RUN),$(FORMAL_ENC_C),$(FORMAL_ENC_DPI))
+	@echo PASS
+
+# $(call formal_sva_run,NAME,SOURCES,TOP,PLUSARGS,VERILATOR_EXTRA,SIMULATOR_EXTRA)
+formal_sva_verilator = $(call verilator_run,$(FORMAL_SVA_DIR)/$(1),$(3),$(FORMAL_SVA_SEED)) $(4)
+formal_sva_sim = $(call sim_run,$(filter-out %.vlt,$(2)) $(6),$(3),$(FORMAL_SVA_SEED)) $(4)
+
+define formal_sva_run
+	$(call verilator_binary,$(2) $(5),$(3),$(FORMAL_SVA_DIR)/$(1)) > $(FORMAL_SVA_DIR)/$(1)-build.log \
+	  2>&1 || { cat $(FORMAL_SVA_DIR)/$(1)-build.log; exit 1; }
+	$(call expect_pass,$(call formal_sva_verilator,$(1),$(2),$(3),$(4)),$(FORMAL_SVA_DIR)/$(1)-verilator.log)
+	$(call expect_pass,$(call formal_sva_sim,$(1),$(2),$(3),$(4),$(5),$(6)),$(FORMAL_SVA_DIR)/$(1)-sim.log)
+endef
