@@ -1,0 +1,1 @@
+dv/stage/tb_stage.sv

@@ -1,0 +1,552 @@
+// Testbench of one decoder stage and of the stage chain against the reference model
+module tb_stage;
+  import hv_pkg::*;
+
+  localparam int unsigned POST_BITS = $bits(posterior_slot_t);
+  localparam int unsigned CHECK_BITS = $bits(check_record_t);
+  localparam int unsigned IMAGE_BITS = PROFILE_WORDS * 32;
+  localparam int unsigned CHAIN_LATENCY = STAGES * STAGE_LATENCY;
+  localparam int unsigned MAX_PROFILES = 64;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+`ifdef HV_LAYOUT
+  localparam bit LAYOUT = 1'b1;
+`else
+  localparam bit LAYOUT = 1'b0;
+`endif
+
+  import "DPI-C" function void tb_init(
+    input int layout,
+    input longint seed
+  );
+  import "DPI-C" function int tb_random(input int range);
+  import "DPI-C" function int tb_profile_add(input bit [IMAGE_BITS-1:0] image);
+  import "DPI-C" function int tb_profile_make(
+    input int ksel,
+    input int modulus,
+    input int offset,
+    input int pattern,
+    output bit [IMAGE_BITS-1:0] image
+  );
+  import "DPI-C" function int tb_frame_make(
+    input  int profile,
+    input  int length,
+    input  int shorten,
+    input  int noiseless,
+    output int data_slots,
+    output int user_bits
+  );
+  import "DPI-C" function void tb_slot_stimulus(
+    input int frame,
+    input int slot,
+    output bit [POST_BITS-1:0] stage_posterior,
+    output bit [CHECK_BITS-1:0] stage_check,
+    output bit [POST_BITS-1:0] chain_posterior
+  );
+  import "DPI-C" function void tb_slot_junk(
+    output bit [ POST_BITS-1:0] posterior,
+    output bit [CHECK_BITS-1:0] check
+  );
+  import "DPI-C" function int tb_slot_check(
+    input int frame,
+    input int slot,
+    input int chain,
+    input bit [POST_BITS-1:0] posterior,
+    input bit [CHECK_BITS-1:0] check
+  );
+  import "DPI-C" function int tb_frame_finish(input int frame);
+  import "DPI-C" function int tb_profile_memory(input int profile);
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY,
+    SLOT_FRAME,
+    SLOT_MARKER
+  } slot_kind_e;
+
+  // One interval of the schedule
+  typedef struct {
+    slot_kind_e kind;
+    int frame;
+    int slot;
+    slot_tag_t tag;
+    frame_record_t record;
+    int advance_percent;
+  } plan_t;
+
+  logic clk;
+  logic rst_n;
+  logic advance_q;
+  int   errors;
+
+  hv_flow_if flow ();
+  hv_slot_if stage_in ();
+  hv_slot_if stage_out ();
+  hv_slot_if chain_in ();
+  hv_slot_if chain_out ();
+
+  hv_stage dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance_next(flow.advance_next),
+      .in_tag(stage_in.tag),
+      .in_posterior(stage_in.posterior),
+      .in_check(stage_in.check),
+      .in_record_valid(stage_in.record_valid),
+      .in_record(stage_in.record),
+      .out_tag(stage_out.tag),
+      .out_posterior(stage_out.posterior),
+      .out_check(stage_out.check),
+      .out_record_valid(stage_out.record_valid),
+      .out_record(stage_out.record)
+  );
+
+  hv_stage_chain chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flow(flow),
+      .chain_in(chain_in),
+      .chain_out(chain_out)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always_ff @(posedge clk) begin
+    advance_q <= rst_n ? flow.advance_next : 1'b0;
+  end
+
+  assign flow.credit = 1'b0;
+
+  // Profiles
+  profile_t profile_of[MAX_PROFILES];
+  int profile_list[$];
+  int alternate_list[2][$];
+
+  function automatic profile_t parse_profile(bit [IMAGE_BITS-1:0] image);
+    profile_t profile;
+    logic [31:0] config_word;
+    int unsigned modulus;
+    config_word = image[31:0];
+    modulus = int'(config_word[14:8]);
+    profile.ksel = ksel_e'(config_word[5:4]);
+    profile.offset = config_word[18:16];
+    profile.modulus = config_word[14:8];
+    for (int j = 0; j < ROWS; j++) begin
+      for (int k = 0; k < MAX_COLUMNS; k++) begin
+        int unsigned byte_index = 4 + MAX_COLUMNS * j + k;
+        int unsigned entry = MAX_COLUMNS * j + k;
+        int unsigned mother = int'(image[8*byte_index+:8]);
+        profile.delay[j][k] = delay_t'(modulus == 0 ? mother : mother % modulus);
+        profile.rotation[j][k] = image[32*(19+entry/6)+5*(entry%6)+:5];
+      end
+    end
+    return profile;
+  endfunction
+
+  function automatic int profile_columns(int index);
+    return int'(columns_of(profile_of[index].ksel));
+  endfunction
+
+  function automatic int add_profile(bit [IMAGE_BITS-1:0] image);
+    int index = tb_profile_add(image);
+    if (index >= 0) profile_of[index] = parse_profile(image);
+    return index;
+  endfunction
+
+  // Profile images named one per line in the file given by +profiles=
+  task automatic load_profile_files();
+    string list_name;
+    int list;
+    string path;
+    logic [31:0] words[PROFILE_WORDS];
+    bit [IMAGE_BITS-1:0] image;
+    int index;
+    if (!$value$plusargs("profiles=%s", list_name)) return;
+    list = $fopen(list_name, "r");
+    if (list == 0) begin
+      $display("cannot open profile list %s", list_name);
+      errors++;
+      return;
+    end
+    forever begin
+      if ($fscanf(list, "%s", path) != 1) break;
+      $readmemh(path, words);
+      for (int w = 0; w < PROFILE_WORDS; w++) image[32*w+:32] = words[w];
+      index = add_profile(image);
+      if (index >= 0) begin
+        profile_list.push_back(index);
+        $display("profile %0d from %s: K %0d, M %0d", index, path, profile_columns(index),
+                 profile_of[index].modulus);
+      end else begin
+        $display("profile %s skipped: rule %0d of this build", path, -index);
+      end
+    end
+    $fclose(list);
+  endtask
+
+  function automatic int make_profile(int ksel, int modulus, int pattern);
+    bit [IMAGE_BITS-1:0] image;
+    int index = tb_profile_make(ksel, modulus, tb_random(8), pattern, image);
+    if (index < 0) begin
+      $display("could not make a profile for K %0d, M %0d", 6 * (ksel + 1), modulus);
+      errors++;
+      return 0;
+    end
+    profile_of[index] = parse_profile(image);
+    return index;
+  endfunction
+
+  task automatic make_profiles();
+    int high = MAX_MEMORY + 1;
+    for (int ksel = 0; ksel < 4; ksel++) begin
+      if (!ksel_supported(ksel_e'(ksel))) continue;
+      profile_list.push_back(make_profile(ksel, 27 + tb_random(high - 26), 0));
+      profile_list.push_back(make_profile(ksel, high, 0));
+      alternate_list[0].push_back(make_profile(ksel, high - tb_random(high - 26), 1));
+      alternate_list[1].push_back(make_profile(ksel, high - tb_random(high - 26), 2));
+    end
+  endtask
+
+  // Schedule
+  plan_t plan[$];
+  int frames_made;
+  int frames_per_k[4];
+
+  task automatic add_empty(int count, int advance_percent);
+    for (int n = 0; n < count; n++) begin
+      plan_t entry;
+      entry.kind = SLOT_EMPTY;
+      entry.frame = -1;
+      entry.slot = 0;
+      entry.tag = '0;
+      entry.tag.index = SLOT_INDEX_W'(tb_random(1 << SLOT_INDEX_W));
+      entry.record = '0;
+      entry.advance_percent = advance_percent;
+      plan.push_back(entry);
+    end
+  endtask
+
+  task automatic add_marker(int advance_percent);
+    plan_t entry;
+    entry.kind = SLOT_MARKER;
+    entry.frame = -1;
+    entry.slot = 0;
+    entry.tag = '0;
+    entry.tag.error = 1'b1;
+    entry.record = '0;
+    entry.record.error = 1'b1;
+    entry.record.tag = TAG_W'(tb_random(1 << TAG_W));
+    entry.record.length = FRAME_LEN_W'(tb_random(1 << FRAME_LEN_W));
+    entry.advance_percent = advance_percent;
+    plan.push_back(entry);
+  endtask
+
+  // Random gap of empty slots and error markers between frames
+  task automatic add_gap(int longest, int advance_percent);
+    int count = tb_random(longest + 1);
+    for (int n = 0; n < count; n++) begin
+      if (tb_random(6) == 0) add_marker(advance_percent);
+      else add_empty(1, advance_percent);
+    end
+  endtask
+
+  task automatic add_frame(int profile, int length, int shorten, int noiseless,
+                           int advance_percent);
+    int data_slots;
+    int user_bits;
+    int info_bits;
+    int frame;
+    frame_record_t record;
+    frame = tb_frame_make(profile, length, shorten, noiseless, data_slots, user_bits);
+    if (frame < 0) begin
+      $display("frame refused: profile %0d, N %0d, S %0d", profile, length, shorten);
+      errors++;
+      return;
+    end
+    info_bits = int'(info_bits_of(profile_of[profile].ksel));
+    record = '0;
+    record.tag = TAG_W'(tb_random(1 << TAG_W));
+    record.length = FRAME_LEN_W'(length);
+    record.data_slots = FRAME_LEN_W'(data_slots);
+    record.bits = BITS_W'(user_bits);
+    record.forced_slot = SLOT_INDEX_W'(user_bits / info_bits);
+    record.forced_info = INFO_W'(user_bits % info_bits);
+    record.profile = profile_of[profile];
+    frames_made++;
+    frames_per_k[profile_of[profile].ksel]++;
+
+    for (int slot = 0; slot < length; slot++) begin
+      plan_t entry;
+      entry.kind = SLOT_FRAME;
+      entry.frame = frame;
+      entry.slot = slot;
+      entry.tag = '0;
+      entry.tag.valid = 1'b1;
+      entry.tag.first = slot == 0;
+      entry.tag.last = slot == length - 1;
+      entry.tag.index = SLOT_INDEX_W'(slot);
+      if (slot == length - 1) begin
+        entry.tag.tlast_early   = 1'(tb_random(2));
+        entry.tag.tlast_missing = 1'(tb_random(2));
+      end
+      entry.record = slot == 0 ? record : '0;
+      entry.advance_percent = advance_percent;
+      plan.push_back(entry);
+    end
+  endtask
+
+  function automatic int random_shorten(int profile, int length);
+    int memory = tb_profile_memory(profile);
+    int info_bits = int'(info_bits_of(profile_of[profile].ksel));
+    int capacity = (length > memory ? length - memory : 0) * info_bits;
+    int choice = tb_random(4);
+    case (choice)
+      0: return 0;
+      1: return capacity;
+      2: return capacity == 0 ? 0 : capacity - tb_random(capacity < 300 ? capacity : 300);
+      default: return tb_random(capacity + 1);
+    endcase
+  endfunction
+
+  function automatic int pick(ref int list[$]);
+    return list[tb_random(list.size())];
+  endfunction
+
+  // +short keeps every directed case but fewer of each, for slow simulators
+  task automatic build_plan();
+    int all_profiles[$];
+    bit short_plan = $test$plusargs("short");
+    int noiseless_lengths = short_plan ? 1 : 2;
+    int alternating_frames = short_plan ? 12 : 24;
+    int minimum_frames = short_plan ? 24 : 40;
+    int random_frames = short_plan ? 6 : 24;
+    all_profiles = profile_list;
+    for (int side = 0; side < 2; side++) begin
+      for (int n = 0; n < alternate_list[side].size(); n++) begin
+        all_profiles.push_back(alternate_list[side][n]);
+      end
+    end
+
+    // Old slots in the window from frames before the ones that matter
+    add_empty(8, 60);
+    for (int n = 0; n < 3; n++) begin
+      int profile = pick(all_profiles);
+      int length = MIN_FRAME + tb_random(100);
+      add_frame(profile, length, random_shorten(profile, length), 0, 70);
+      add_gap(3, 70);
+    end
+
+    // Noiseless frames from just past the memory, through the frame-end region
+    foreach (all_profiles[n]) begin
+      int profile = all_profiles[n];
+      int memory = tb_profile_memory(profile);
+      int first = memory + 1 > MIN_FRAME ? memory + 1 : MIN_FRAME;
+      for (int step = 0; step < noiseless_lengths; step++) begin
+        int length = first + step * (1 + tb_random(4));
+        add_frame(profile, length, random_shorten(profile, length), 1, 85);
+        add_gap(2, 85);
+      end
+      add_frame(profile, 2 * memory + 20 + tb_random(60), 0, 1, 85);
+      add_gap(2, 85);
+    end
+
+    // Columns alternating between having and lacking a delay-0 tap, back to back
+    for (int n = 0; n < alternating_frames; n++) begin
+      int profile = pick(alternate_list[n%2]);
+      int length = 32 + tb_random(40);
+      add_frame(profile, length, random_shorten(profile, length), int'(n % 3 == 0), 75);
+    end
+    add_gap(4, 75);
+
+    // 32-slot frames of alternating profiles, no gaps
+    for (int n = 0; n < minimum_frames; n++) begin
+      int profile = n % 2 == 0 ? pick(alternate_list[0]) : pick(profile_list);
+      add_frame(profile, MIN_FRAME, random_shorten(profile, MIN_FRAME), 0, 100);
+    end
+    add_gap(4, 70);
+
+    // Random frames, random gaps and stalls
+    for (int n = 0; n < random_frames; n++) begin
+      int profile = pick(all_profiles);
+      int length = tb_random(5) == 0 ? 200 + tb_random(300) : MIN_FRAME + tb_random(120);
+      add_frame(profile, length, random_shorten(profile, length), int'(tb_random(4) == 0),
+                40 + tb_random(61));
+      add_gap(tb_random(3) == 0 ? 6 : 1, 60);
+    end
+    add_empty(8, 50);
+  endtask
+
+  // Drive and check
+  int interval;
+  bit stepped;
+  bit running;
+  int stage_slots;
+  int chain_slots;
+
+  function automatic plan_t entry_at(int index);
+    plan_t entry;
+    if (index >= 0 && index < plan.size()) return plan[index];
+    entry.kind = SLOT_EMPTY;
+    entry.frame = -1;
+    entry.slot = 0;
+    entry.tag = '0;
+    entry.record = '0;
+    entry.advance_percent = 80;
+    return entry;
+  endfunction
+
+  task automatic present(int index);
+    plan_t entry;
+    bit [POST_BITS-1:0] stage_posterior;
+    bit [CHECK_BITS-1:0] stage_check;
+    bit [POST_BITS-1:0] chain_posterior;
+    bit [CHECK_BITS-1:0] chain_check;
+    entry = entry_at(index);
+    if (entry.kind == SLOT_FRAME) begin
+      tb_slot_stimulus(entry.frame, entry.slot, stage_posterior, stage_check, chain_posterior);
+    end else begin
+      tb_slot_junk(stage_posterior, stage_check);
+      tb_slot_junk(chain_posterior, chain_check);
+    end
+    stage_in.tag = entry.tag;
+    stage_in.posterior = stage_posterior;
+    stage_in.check = stage_check;
+    stage_in.record_valid = entry.kind != SLOT_EMPTY && (entry.kind == SLOT_MARKER || entry.slot == 0);
+    stage_in.record = entry.record;
+    chain_in.tag = entry.tag;
+    chain_in.posterior = chain_posterior;
+    chain_in.check = '0;
+    chain_in.record_valid = stage_in.record_valid;
+    chain_in.record = entry.record;
+  endtask
+
+  function automatic int check_slot(string path, int index, int chain_side, slot_tag_t tag,
+                                    posterior_slot_t posterior, check_record_t check,
+                                    logic record_valid, frame_record_t record);
+    plan_t entry;
+    int found = 0;
+    if (index < 0) begin
+      if (tag.valid || record_valid) begin
+        $display("%s interval %0d: slot before any input, tag %p", path, interval, tag);
+        found++;
+      end
+      return found;
+    end
+    entry = entry_at(index);
+    if (tag !== entry.tag) begin
+      $display("%s interval %0d: tag %p, expected %p", path, interval, tag, entry.tag);
+      found++;
+    end
+    case (entry.kind)
+      SLOT_EMPTY: begin
+        if (record_valid !== 1'b0) begin
+          $display("%s interval %0d: record_valid on an empty slot", path, interval);
+          found++;
+        end
+      end
+      SLOT_MARKER: begin
+        if (record_valid !== 1'b1 || record.error !== 1'b1 || record.tag !== entry.record.tag) begin
+          $display("%s interval %0d: error marker left as record_valid %b, error %b, tag %h", path,
+                   interval, record_valid, record.error, record.tag);
+          found++;
+        end
+      end
+      default: begin
+        if (record_valid !== (entry.slot == 0)) begin
+          $display("%s interval %0d: record_valid %b on slot %0d", path, interval, record_valid,
+                   entry.slot);
+          found++;
+        end else if (entry.slot == 0 && record !== entry.record) begin
+          $display("%s interval %0d: frame record changed", path, interval);
+          found++;
+        end
+        found += tb_slot_check(entry.frame, entry.slot, chain_side, posterior, check);
+        if (chain_side == 0) stage_slots++;
+        else chain_slots++;
+        if (chain_side != 0 && entry.tag.last) found += tb_frame_finish(entry.frame);
+      end
+    endcase
+    return found;
+  endfunction
+
+  task automatic check_outputs();
+    errors += check_slot(
+        "stage",
+        interval - int'(STAGE_LATENCY),
+        0,
+        stage_out.tag,
+        stage_out.posterior,
+        stage_out.check,
+        stage_out.record_valid,
+        stage_out.record
+    );
+    errors += check_slot(
+        "chain",
+        interval - int'(CHAIN_LATENCY),
+        1,
+        chain_out.tag,
+        chain_out.posterior,
+        chain_out.check,
+        chain_out.record_valid,
+        chain_out.record
+    );
+  endtask
+
+  always @(negedge clk) begin
+    if (running) begin
+      if (stepped) begin
+        interval++;
+        present(interval);
+      end
+      stepped = advance_q;
+      if (advance_q) check_outputs();
+      flow.advance_next = tb_random(100) < entry_at(interval).advance_percent;
+    end
+  end
+
+  initial begin
+    longint seed;
+    int cycles;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_init(int'(LAYOUT), seed);
+    errors = 0;
+    load_profile_files();
+    make_profiles();
+    build_plan();
+    $display("seed %0d: %0d profiles, %0d frames (K 6/12/18/24: %0d/%0d/%0d/%0d), %0d slots", seed,
+             profile_list.size() + alternate_list[0].size() + alternate_list[1].size(), frames_made,
+             frames_per_k[0], frames_per_k[1], frames_per_k[2], frames_per_k[3], plan.size());
+
+    rst_n = 1'b0;
+    flow.advance_next = 1'b0;
+    interval = 0;
+    stepped = 1'b0;
+    present(0);
+    repeat (4) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+
+    cycles  = 0;
+    while (interval < plan.size() + int'(CHAIN_LATENCY) + 2 && cycles < WATCHDOG_CYCLES) begin
+      @(negedge clk);
+      cycles++;
+    end
+    running = 1'b0;
+
+    if (cycles >= WATCHDOG_CYCLES) begin
+      $display("watchdog: %0d cycles", cycles);
+      errors++;
+    end
+    $display("%0d cycles, %0d advances, %0d stage slots and %0d chain slots checked", cycles,
+             interval, stage_slots, chain_slots);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL");
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

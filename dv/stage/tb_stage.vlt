@@ -1,0 +1,4 @@
+`verilator_config
+
+// Every stage is built once and instantiated thirteen times
+hier_block -module "hv_stage"

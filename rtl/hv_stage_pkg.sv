@@ -1,0 +1,147 @@
+// Decoder stage pipeline steps and window bank geometry
+package hv_stage_pkg;
+  import hv_pkg::*;
+
+  // Pipeline steps, in advances after the slot was sampled at the stage input
+  localparam int unsigned CN_LATENCY = 2;
+  localparam int unsigned STEP_READ = 2;
+  localparam int unsigned STEP_ROTATE = 3;
+  localparam int unsigned STEP_V2C = 4;
+  localparam int unsigned STEP_CHECK = STEP_V2C + CN_LATENCY;
+  localparam int unsigned STEP_UPDATE = STEP_CHECK + 1;
+  localparam int unsigned STEP_RESTORE = STEP_UPDATE + 1;
+  localparam int unsigned STEP_WRITE = STEP_READ + WRITEBACK_DELAY;
+  localparam int unsigned STEPS = STEP_WRITE + 1;
+
+  // The window writes the restored posteriors through one bank-select register
+  localparam int unsigned STEP_WRITE_TAPS = STEP_WRITE - 3;
+
+  // The exit slot is read with the taps and leaves one step later
+  localparam int unsigned EXIT_LATENCY = WINDOW + STEP_ROTATE + 1;
+
+  // Frame record queue
+  localparam int unsigned RECORD_INDEX_W = $clog2(RECORD_QUEUE);
+
+  typedef logic [RECORD_INDEX_W-1:0] record_index_t;
+
+  // Window banks
+  localparam int unsigned RESIDUES = 4;
+  localparam int unsigned RESIDUE_W = 2;
+  localparam int unsigned WORD_W = $clog2(WINDOW_WORDS);
+  localparam int unsigned KSELS = 4;
+
+  typedef logic [RESIDUE_W-1:0] residue_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [WINDOW_ADDR_W-1:0] slot_address_t;
+
+  // A part starts at every lane of a group that starts a column for some supported degree
+  function automatic bit part_boundary(int unsigned lane);
+    for (int kind = 0; kind < KSELS; kind++) begin
+      if (ksel_supported(ksel_e'(kind)) && lane % delta_of(ksel_e'(kind)) == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned count_group_parts();
+    int unsigned count = 0;
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      if (part_boundary(lane)) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned GROUP_PARTS = count_group_parts();
+  localparam int unsigned PARTS = LANE_GROUPS * GROUP_PARTS;
+
+  function automatic int unsigned part_first(int unsigned part);
+    int unsigned seen = 0;
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      if (part_boundary(lane)) begin
+        if (seen == part % GROUP_PARTS) return (part / GROUP_PARTS) * GROUP_LANES + lane;
+        seen++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned part_lanes(int unsigned part);
+    if (part % GROUP_PARTS == GROUP_PARTS - 1) begin
+      return (part / GROUP_PARTS + 1) * GROUP_LANES - part_first(part);
+    end
+    return part_first(part + 1) - part_first(part);
+  endfunction
+
+  function automatic int unsigned part_column(int unsigned part, ksel_e kind);
+    if (!ksel_supported(kind)) return 0;
+    return part_first(part) / delta_of(kind);
+  endfunction
+
+  function automatic int unsigned column_of_symbol(int unsigned symbol, ksel_e kind);
+    if (!ksel_supported(kind)) return 0;
+    return symbol / delta_of(kind);
+  endfunction
+
+  function automatic bit is_parity_column(int unsigned column, ksel_e kind);
+    for (int row = 0; row < ROWS; row++) begin
+      if (column == parity_column(kind, row)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Information index of a symbol, or -1 at a parity symbol
+  function automatic int info_index(int unsigned symbol, ksel_e kind);
+    int unsigned column;
+    int unsigned preceding;
+    if (!ksel_supported(kind)) return -1;
+    column = column_of_symbol(symbol, kind);
+    if (is_parity_column(column, kind)) return -1;
+    preceding = 0;
+    for (int unsigned other = 0; other < column; other++) begin
+      if (is_parity_column(other, kind)) preceding++;
+    end
+    return int'(symbol - preceding * delta_of(kind));
+  endfunction
+
+  // Constant tables, indexed by degree and then by symbol or part
+  typedef struct packed {
+    logic info;
+    logic [INFO_W-1:0] index;
+  } info_entry_t;
+
+  typedef logic [KSELS-1:0][SLOT_SYMBOLS-1:0][COLUMN_W-1:0] column_table_t;
+  typedef logic [KSELS-1:0][PARTS-1:0][COLUMN_W-1:0] part_column_table_t;
+  typedef info_entry_t [KSELS-1:0][SLOT_SYMBOLS-1:0] info_table_t;
+
+  function automatic column_table_t column_table();
+    column_table_t table_value;
+    for (int kind = 0; kind < KSELS; kind++) begin
+      for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+        table_value[kind][symbol] = COLUMN_W'(column_of_symbol(symbol, ksel_e'(kind)));
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic part_column_table_t part_column_table();
+    part_column_table_t table_value;
+    for (int kind = 0; kind < KSELS; kind++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        table_value[kind][part] = COLUMN_W'(part_column(part, ksel_e'(kind)));
+      end
+    end
+    return table_value;
+  endfunction
+
+  function automatic info_table_t info_table();
+    info_table_t table_value;
+    for (int kind = 0; kind < KSELS; kind++) begin
+      for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+        int index = info_index(symbol, ksel_e'(kind));
+        table_value[kind][symbol].info  = index >= 0;
+        table_value[kind][symbol].index = index >= 0 ? INFO_W'(index) : '0;
+      end
+    end
+    return table_value;
+  endfunction
+
+endpackage
