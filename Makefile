@@ -18,6 +18,7 @@ REQUIRED_TOOLS += $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
 MACRO_MODELS := $(sort $(wildcard rtl/prim/macro/*.sv))
 PRIM_LIST := rtl/prim/hv_prim.f
 CHECK_LIST := rtl/check/hv_check.f
+TOP_CHECK_LIST := rtl/check/hv_check_top.f
 LINT_WAIVERS := rtl/lint/verilator.vlt
 SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
@@ -30,6 +31,7 @@ options_off.files := rtl/hv_fec.f
 options_off.top := hv_fec_top
 options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0
 SHIPPED_BUILDS := full layout options_off
+$(foreach build,$(SHIPPED_BUILDS),$(eval $(build).checks := $(TOP_CHECK_LIST)))
 
 # Each primitive on its own, at sizes that reach every storage form
 prim_fifo.top := hv_fifo
@@ -43,9 +45,10 @@ prim_ram_window.params := DEPTH=19 WIDTH=768
 prim_skid.top := hv_skid_buf
 PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window prim_skid
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
+$(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 
 # The shipped builds join once hv_fec_top is in rtl/hv_fec.f
-BUILDS := $(PRIM_BUILDS)
+BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
 
 ALL_BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
 
@@ -53,6 +56,7 @@ define build_settings
 lint-verilator-$(1) lint-slang-$(1) elab-$(1): TOP := $($(1).top)
 lint-verilator-$(1) lint-slang-$(1) elab-$(1): FILELIST := $($(1).files)
 lint-verilator-$(1) lint-slang-$(1) elab-$(1): PARAMS := $($(1).params)
+lint-verilator-$(1) lint-slang-$(1): CHECKS := $($(1).checks)
 endef
 $(foreach build,$(ALL_BUILDS),$(eval $(call build_settings,$(build))))
 
@@ -67,11 +71,11 @@ lint: lint-format $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-
 .PHONY: $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS))
 $(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
-	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECK_LIST)
+	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 $(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) $(addprefix -G ,$(PARAMS)) \
-	  $(MACRO_MODELS) -f $(FILELIST) -f $(CHECK_LIST)
+	  $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 # Verible takes several files only with --inplace, and changes none of them under --verify
 lint-format:
@@ -129,3 +133,6 @@ clean:
 	rm -rf $(BUILD)
 
 -include $(sort $(wildcard dv/*/tests.mk))
+-include syn/syn.mk
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk

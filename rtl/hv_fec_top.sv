@@ -120,7 +120,7 @@ module hv_fec_top
       .desc_tvalid(dec_desc_tvalid),
       .desc_tready(dec_desc_tready),
       .desc_tdata(dec_desc_tdata),
-      .table(dec_table),
+      .profile_table(dec_table),
       .bank(dec_bank),
       .ingress(ingress),
       .flow(flow),
@@ -196,11 +196,21 @@ module hv_fec_top
         .enc_out_tdata(enc_out_tdata),
         .enc_out_tlast(enc_out_tlast),
         .enc_out_tuser(enc_out_tuser),
-        .table(enc_table),
+        .profiles(enc_table),
         .bank(enc_bank),
         .events(enc_events)
     );
   end else begin : g_no_encoder
+    logic unused_encoder_inputs;
+
+    assign unused_encoder_inputs = ^{
+            enc_desc_tvalid,
+            enc_desc_tdata,
+            enc_in_tvalid,
+            enc_in_tdata,
+            enc_in_tlast,
+            enc_out_tready
+        };
     assign enc_desc_tready = 1'b0;
     assign enc_in_tready = 1'b0;
     assign enc_out_tvalid = 1'b0;
