@@ -2,7 +2,7 @@
 # Runs the mutants of the joined units, each applied to its own copy of the tree
 #
 # usage: dv/mutants/run.sh TABLE UNIT...
-# A mutant is killed when its test fails after the mutated design has passed lint. A mutant
+# A mutant is killed when its test fails after the mutated design has passed slang lint. A mutant
 # that does not lint, or whose test runs out of wall-clock time, is not killed.
 set -uo pipefail
 
@@ -45,7 +45,7 @@ while IFS=$'\t' read -r unit kind test file line old new waiver; do
   OLD="$old" NEW="$new" AT="$found" perl -i -pe \
     'if ($. == $ENV{AT}) { my ($indent) = /^(\s*)/; $_ = $indent . $ENV{NEW} . "\n"; }' "$copy/$file"
 
-  if ! make -C "$copy" --no-print-directory lint-verilator-full > "$copy/mutant-lint.log" 2>&1; then
+  if ! make -C "$copy" --no-print-directory lint-slang-full > "$copy/mutant-lint.log" 2>&1; then
     echo "m$row $unit $file:$found: does not build"
     unbuilt=$((unbuilt + 1))
     continue
