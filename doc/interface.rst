@@ -490,7 +490,7 @@ ahead of the tlast beat, L minus the number of cycles between the two events in
 which ``advance`` was low equals the formula. The one exception is a slot N - 1
 accepted into an empty input buffer after a gap inside its frame: the decoder
 then idles for one cycle that does not delay the slot, and the difference is
-the formula plus one. For frames with B > 128 the first beat is valid L + 1
+the formula minus one. For frames with B > 128 the first beat is valid L + 1
 cycles after slot 0 is accepted, under the same conditions and with the
 descriptor accepted at least 20 cycles before slot 0.
 
