@@ -1,0 +1,91 @@
+# Synthesis, layout and equivalence targets (see syn/README.rst)
+
+SYN_BUILD := $(BUILD)/syn
+SYN_SDC := syn/hv_fec.sdc
+SYN_CONFIG := syn/config.mk
+
+# Units that synthesize alone; make pnr lays out those that the top instantiates
+SYN_UNITS := hv_stage hv_cn_array hv_shift_net hv_regs hv_frame_sched hv_llr_ingress hv_syndrome \
+  hv_egress hv_encoder
+PNR_UNITS := hv_stage hv_regs hv_frame_sched hv_llr_ingress hv_syndrome hv_egress hv_encoder
+SYN_TOP := hv_fec_top
+
+# Sizes and their file lists
+full.list := rtl/hv_fec.f
+layout.list := rtl/hv_fec_layout.f
+
+# ASAP7 at the slow corner, register files last
+ASAP7 := $(FLOW_HOME)/platforms/asap7
+SYN_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_LIBS := $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib) $(SYN_MACROS:%=$(ASAP7)/lib/NLDM/%.lib)
+SYN_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(SYN_MACROS:%=$(ASAP7)/lef/%.lef)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*.sv rtl/prim/*.f)
+
+# Sources of one build: the size's file list, the shared package and the top's own file unless the
+# list names them, and rtl/ for modules, interfaces and packages that the list does not name yet
+syn_listed = $(foreach word,$(shell cat $(1)),$(if $(filter %.f,$(word)),$(call syn_listed,$(word)),$(word)))
+syn_sources = -f $($(1).list) $(filter-out $(call syn_listed,$($(1).list)),rtl/hv_pkg.sv rtl/$(2).sv) -y rtl
+
+.PHONY: synth pnr check-flow-home
+check-flow-home:
+	@test -d "$(ASAP7)" || { echo "FLOW_HOME does not hold the asap7 platform"; exit 1; }
+
+# $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES)
+define syn_build
+$(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYN_DEPENDS) | check-flow-home
+	@mkdir -p $$(@D)
+	@printf '%s\n' $(call syn_sources,$(1),$(2)) > $$(@D)/sources.f
+	$$(call synth_run,$(2),$$(@D)/sources.f,$$(@D),$(3),$(5))
+
+ifneq ($(4),)
+.PHONY: $(4)
+$(4): $(SYN_BUILD)/$(1)/$(2)/$(2).v
+	@echo "$(2) at the $(1) size:"
+	@$$(call synth_summary,$(SYN_BUILD)/$(1)/$(2))
+endif
+endef
+
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))))
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
+
+# The whole design. Twelve flat stages are past the memory of our machines, so the stage is a black
+# box here, synthesized once by synth-hv_stage, and counts twelve times.
+SYN_KEPT := hv_regs hv_frame_sched hv_llr_ingress hv_syndrome hv_egress hv_encoder
+$(eval $(call syn_build,full,$(SYN_TOP),$(SYN_KEPT),,hv_stage))
+
+synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
+	@echo "$(SYN_TOP) at the full size, stages apart:"
+	@$(call synth_summary,$(SYN_BUILD)/full/$(SYN_TOP))
+	$(call synth_units,$(SYN_BUILD)/full/$(SYN_TOP))
+	@echo "hv_stage, each of 12:"
+	@$(call synth_summary,$(SYN_BUILD)/full/hv_stage)
+
+# Layout at the layout size. The flow's final report runs syn/signoff.tcl, and a unit passes only if
+# every line of its sign-off says pass.
+PNR_RESULTS = $(SYN_BUILD)/pnr/$(1)/results/asap7/$(1)/base
+PNR_REPORTS = $(SYN_BUILD)/pnr/$(1)/reports/asap7/$(1)/base
+
+define pnr_build
+$(call PNR_RESULTS,$(1))/6_final.v: $(SYN_BUILD)/layout/$(1)/$(1).v $(SYN_CONFIG) syn/time_reset.tcl \
+  syn/signoff.tcl
+	rm -rf $(SYN_BUILD)/pnr/$(1) && mkdir -p $(SYN_BUILD)/pnr
+	$$(call pnr_run,$(1),$(SYN_BUILD)/pnr/$(1)) > $(SYN_BUILD)/pnr/$(1).log 2>&1 || \
+	  { rm -f $$@; tail -n 30 $(SYN_BUILD)/pnr/$(1).log; exit 1; }
+
+.PHONY: pnr-$(1) eqcheck-$(1)
+pnr-$(1): $(call PNR_RESULTS,$(1))/6_final.v
+	@echo "$(1) at the layout size:"
+	@cat $(call PNR_REPORTS,$(1))/signoff.txt
+	@! grep -q FAIL $(call PNR_REPORTS,$(1))/signoff.txt
+
+eqcheck-$(1): $(call PNR_RESULTS,$(1))/6_final.v
+	$$(call eqcheck_run,$(1),$(SYN_BUILD)/layout/$(1),$$<,$(SYN_BUILD)/eqcheck/$(1))
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call pnr_build,$(unit))))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS))
