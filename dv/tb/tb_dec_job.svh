@@ -1,0 +1,37 @@
+// Decoder frame: descriptor, LLR packet and the predicted decoded frame
+class tb_dec_job extends tb_job;
+  int slots;
+  int last_slot;
+  int beats;
+  int user_bits;
+  logic [DEC_USER_W-1:0] user;
+  longint unsigned corrected_ones;
+  longint unsigned corrected_zeros;
+  int beats_seen;
+
+  // Timing at llr_* and dec_out_*
+  longint unsigned first_cycle;
+  longint unsigned second_cycle;
+  longint unsigned previous_cycle;
+  longint unsigned last_cycle;
+  longint unsigned low_through_first;
+  longint unsigned low_through_last;
+  bit continuous;
+  bit gap_before_last;
+  longint unsigned first_beat_valid;
+  longint unsigned last_beat_valid;
+  longint unsigned low_before_last_beat;
+  longint unsigned low_before_first_beat;
+
+  function bit exact();
+    return (flags & FLAG_EXACT) != 0;
+  endfunction
+
+  function bit uncorrectable();
+    return (flags & FLAG_UNCORRECTABLE) != 0;
+  endfunction
+
+  function void release_model();
+    if (sent && checked) tb_dec_free(id);
+  endfunction
+endclass

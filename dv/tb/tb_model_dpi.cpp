@@ -1,0 +1,777 @@
+// Reference model calls and stimulus data of the top-level testbench
+#include "../model/hv_model.h"
+#include "svdpi.h"
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+namespace {
+
+constexpr int kWords = 32;
+constexpr int kProfiles = 8;
+constexpr int kBanks = 2;
+constexpr int kBeatBits = 128;
+constexpr int kLlrBits = 5;
+constexpr int kMinFrame = 32;
+constexpr int kMaxFrame = 4096;
+
+// Status fields of dec_out_tuser
+constexpr int kUncorrectableBit = 16;
+constexpr int kDescInvalidBit = 17;
+constexpr int kTlastEarlyBit = 18;
+constexpr int kTlastMissingBit = 19;
+constexpr int kWeightBit = 24;
+constexpr int kWeightWidth = 19;
+
+// Job flags returned to the testbench
+constexpr int kFlagValid = 1;
+constexpr int kFlagEarly = 2;
+constexpr int kFlagMissing = 4;
+constexpr int kFlagUncorrectable = 8;
+constexpr int kFlagExact = 16;
+
+enum Source { kSourceRandom = 0, kSourceZero = 1, kSourceEncoder = 2 };
+enum Channel { kChannelNoiseless = 0, kChannelAwgn = 1, kChannelFull = 2, kChannelGarbage = 3 };
+enum Shape { kShapeNormal = 0, kShapeEarly = 1, kShapeMissing = 2, kShapeAny = 3 };
+
+struct Image {
+  std::string name;
+  uint32_t words[kWords];
+};
+
+struct Descriptor {
+  hv_profile profile;
+  int tag = 0;
+  int length = 0;
+  int shorten = 0;
+  bool valid = false;
+  int data_slots = 0;
+  int info_bits = 0;
+  int user_bits = 0;
+};
+
+struct DecoderJob {
+  Descriptor desc;
+  std::vector<uint8_t> code;    // codeword bits of the source, N * Z
+  std::vector<uint8_t> source;  // information of the source, B bits
+  bool source_known = false;
+  bool noiseless = false;
+  std::vector<int8_t> llr;  // packet, slots * Z
+  int slots = 0;
+  int last_slot = -1;
+  int flags = 0;
+  std::vector<uint8_t> info;  // model decision, B bits
+  hv_frame_status status{};
+  int beats = 0;
+};
+
+struct EncoderJob {
+  Descriptor desc;
+  std::vector<uint8_t> info;       // information as sent, beats * 128 bits
+  std::vector<uint8_t> effective;  // information the encoder must use, B bits
+  std::vector<uint8_t> code;       // model codeword, N * Z bits
+  std::vector<uint8_t> observed;   // codeword seen on enc_out
+  int beats = 0;
+  int flags = 0;
+};
+
+hv_build build;
+std::vector<Image> images;
+uint32_t shadow[kBanks][kProfiles][kWords];
+bool known[kBanks][kProfiles][kWords];
+hv_profile committed[kBanks][kProfiles];
+std::map<int, DecoderJob> decoder_jobs;
+std::map<int, EncoderJob> encoder_jobs;
+int next_job = 1;
+
+uint64_t splitmix(uint64_t *state) {
+  uint64_t z = (*state += 0x9e3779b97f4a7c15ULL);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
+  return z ^ (z >> 31);
+}
+
+int get_bit(const std::vector<uint8_t> &bits, long index) { return (bits[index >> 3] >> (index & 7)) & 1; }
+
+void put_bit(std::vector<uint8_t> &bits, long index, int value) {
+  if (value)
+    bits[index >> 3] |= uint8_t(1u << (index & 7));
+  else
+    bits[index >> 3] &= uint8_t(~(1u << (index & 7)));
+}
+
+std::vector<uint8_t> bit_vector(long bits) { return std::vector<uint8_t>(size_t((bits + 7) / 8), 0); }
+
+void random_bits(std::vector<uint8_t> &bits, long count, uint64_t *state) {
+  for (long n = 0; n < count; n++) put_bit(bits, n, int(splitmix(state) & 1));
+}
+
+void put_field(svBitVecVal *vector, int position, int width, uint32_t value) {
+  for (int n = 0; n < width; n++) {
+    int bit = position + n;
+    if ((value >> n) & 1u)
+      vector[bit / 32] |= 1u << (bit % 32);
+    else
+      vector[bit / 32] &= ~(1u << (bit % 32));
+  }
+}
+
+int get_vector_bit(const svBitVecVal *vector, int bit) { return (vector[bit / 32] >> (bit % 32)) & 1; }
+
+void clear_vector(svBitVecVal *vector, int bits) {
+  for (int n = 0; n < (bits + 31) / 32; n++) vector[n] = 0;
+}
+
+int delta_of(const hv_profile &profile) { return build.symbols / profile.k; }
+
+int parity_column(int columns, int row) { return (columns / build.lane_groups) * (build.lane_groups - 2 + row) - 1; }
+
+bool same_profile(const hv_profile &a, const hv_profile &b) {
+  if (a.enabled != b.enabled) return false;
+  if (!a.enabled) return true;
+  if (a.k != b.k || a.modulus != b.modulus || a.offset != b.offset) return false;
+  for (int j = 0; j < HV_ROWS; j++)
+    for (int k = 0; k < a.k; k++)
+      if (a.delay[j][k] != b.delay[j][k] || a.rotation[j][k] != b.rotation[j][k]) return false;
+  return true;
+}
+
+Descriptor make_descriptor(int bank, int profile, int tag, int length, int shorten) {
+  Descriptor desc;
+  desc.profile = committed[bank & 1][profile & 7];
+  desc.tag = tag;
+  desc.length = length;
+  desc.shorten = shorten;
+  desc.valid = hv_frame_geometry(&build, &desc.profile, length, shorten, &desc.data_slots, &desc.info_bits,
+                                 &desc.user_bits) == 0;
+  return desc;
+}
+
+// Packed information bits into one 128-bit beat
+void pack_beat(const std::vector<uint8_t> &bits, long count, int beat, svBitVecVal *data) {
+  clear_vector(data, kBeatBits);
+  for (int n = 0; n < kBeatBits; n++) {
+    long b = long(beat) * kBeatBits + n;
+    if (b < count && get_bit(bits, b)) data[n / 32] |= 1u << (n % 32);
+  }
+}
+
+int hex_digit(char c) {
+  if (c >= '0' && c <= '9') return c - '0';
+  if (c >= 'a' && c <= 'f') return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F') return c - 'A' + 10;
+  return -1;
+}
+
+bool read_image(const std::string &path, Image *image) {
+  std::ifstream in(path);
+  if (!in) return false;
+  std::string line;
+  int count = 0;
+  while (std::getline(in, line)) {
+    std::string text = line.substr(0, line.find_first_of("#/"));
+    text.erase(std::remove_if(text.begin(), text.end(), [](char c) { return c == ' ' || c == '\t' || c == '\r'; }),
+               text.end());
+    if (text.empty()) continue;
+    if (count == kWords || text.size() > 8) return false;
+    uint32_t value = 0;
+    for (char c : text) {
+      int digit = hex_digit(c);
+      if (digit < 0) return false;
+      value = value << 4 | uint32_t(digit);
+    }
+    image->words[count++] = value;
+  }
+  return count == kWords;
+}
+
+// Symbol and slot of the variable on edge (row, column) of check (row, slot, lane)
+bool edge_variable(const hv_profile &profile, int row, int slot, int lane, int column, int *variable_slot,
+                   int *symbol) {
+  int delta = delta_of(profile);
+  *variable_slot = slot - profile.delay[row][column];
+  *symbol = column * delta + (lane + profile.rotation[row][column]) % delta;
+  return *variable_slot >= 0;
+}
+
+void fill_channel(DecoderJob &job, int channel, double ebn0, uint64_t *state) {
+  const Descriptor &desc = job.desc;
+  const int symbols = build.symbols;
+  long count = long(desc.length) * symbols;
+  job.llr.assign(size_t(count), 0);
+  job.noiseless = channel == kChannelNoiseless || channel == kChannelFull;
+
+  if (channel == kChannelAwgn) {
+    double rate = double(symbols - 3 * delta_of(desc.profile)) / symbols;
+    hv_awgn_llr(state, ebn0, rate, job.code.data(), int(count), job.llr.data());
+    return;
+  }
+  for (long n = 0; n < count; n++) {
+    int bit = get_bit(job.code, n);
+    uint64_t draw = splitmix(state);
+    int magnitude = channel == kChannelFull ? 15 : 1 + int(draw % 15);
+    if (channel == kChannelGarbage) {
+      job.llr[n] = int8_t(int(draw % 32) - 16);
+    } else if (bit) {
+      job.llr[n] = int8_t(magnitude == 15 && ((draw >> 8) & 1) ? -16 : -magnitude);
+    } else {
+      job.llr[n] = int8_t(magnitude);
+    }
+  }
+}
+
+DecoderJob *decoder_job(int id) {
+  auto it = decoder_jobs.find(id);
+  if (it == decoder_jobs.end()) {
+    std::fprintf(stderr, "tb_model_dpi: no decoder job %d\n", id);
+    return nullptr;
+  }
+  return &it->second;
+}
+
+EncoderJob *encoder_job(int id) {
+  auto it = encoder_jobs.find(id);
+  if (it == encoder_jobs.end()) {
+    std::fprintf(stderr, "tb_model_dpi: no encoder job %d\n", id);
+    return nullptr;
+  }
+  return &it->second;
+}
+
+}  // namespace
+
+extern "C" {
+
+// Model build and profile images
+
+void tb_model_init(int layout) {
+  hv_build_default(&build, layout);
+  std::memset(shadow, 0, sizeof shadow);
+  std::memset(known, 0, sizeof known);
+  std::memset(committed, 0, sizeof committed);
+}
+
+int tb_slot_symbols() { return build.symbols; }
+
+// Reads a list of profile image paths, one a line; returns the number of images or -1
+int tb_images_load(const char *list_path) {
+  std::ifstream list(list_path);
+  if (!list) {
+    std::fprintf(stderr, "tb_model_dpi: cannot read %s\n", list_path);
+    return -1;
+  }
+  std::string path;
+  while (std::getline(list, path)) {
+    if (path.empty()) continue;
+    Image image;
+    std::string base = path.substr(path.find_last_of('/') + 1);
+    image.name = base.substr(0, base.find('.'));
+    if (!read_image(path, &image)) {
+      std::fprintf(stderr, "tb_model_dpi: %s is not a 32-word profile image\n", path.c_str());
+      return -1;
+    }
+    images.push_back(image);
+  }
+  return int(images.size());
+}
+
+int tb_images() { return int(images.size()); }
+
+const char *tb_image_name(int image) { return images.at(size_t(image)).name.c_str(); }
+
+unsigned tb_image_word(int image, int word) { return images.at(size_t(image)).words[word]; }
+
+// The model's rule number for an image (0 when it passes)
+int tb_image_rule(int image) {
+  hv_profile profile;
+  return hv_profile_from_words(&build, images.at(size_t(image)).words, &profile);
+}
+
+int tb_image_enabled(int image) { return int(images.at(size_t(image)).words[0] & 1); }
+
+// New image: a copy of an image that breaks the given rule first, or -1 when none was found
+int tb_image_violate(int image, int rule, unsigned long long seed) {
+  uint64_t state = seed;
+  const Image &base = images.at(size_t(image));
+  hv_profile profile;
+  hv_profile_from_words(&build, base.words, &profile);
+  int columns = profile.k;
+  int delta = delta_of(profile);
+
+  for (int attempt = 0; attempt < 4000; attempt++) {
+    Image trial = base;
+    uint64_t draw = splitmix(&state);
+    int row = int(draw % HV_ROWS);
+    int column = int((draw >> 8) % uint64_t(columns));
+    int byte = 4 + HV_MAX_COLUMNS * row + column;
+    auto set_delay = [&](int value) {
+      uint32_t &word = trial.words[byte / 4];
+      word = (word & ~(0xffu << (8 * (byte % 4)))) | (uint32_t(value & 0xff) << (8 * (byte % 4)));
+    };
+    switch (rule) {
+      case 1:
+        if (draw >> 40 & 1) {
+          int modulus = (draw >> 41 & 1) ? build.max_memory + 2 : 1;
+          trial.words[0] = (trial.words[0] & ~(0x7fu << 8)) | (uint32_t(modulus) << 8);
+        } else {
+          int entry = HV_MAX_COLUMNS * row + column;
+          int value = delta + int((draw >> 16) % uint64_t(32 - delta));
+          uint32_t &word = trial.words[19 + entry / 6];
+          word = (word & ~(0x1fu << (5 * (entry % 6)))) | (uint32_t(value) << (5 * (entry % 6)));
+        }
+        break;
+      case 2: {
+        int parity = parity_column(columns, row);
+        column = parity;
+        byte = 4 + HV_MAX_COLUMNS * row + column;
+        set_delay(profile.delay[row][parity] == 0 ? 12 + int((draw >> 16) % 40) : 0);
+        break;
+      }
+      case 3:
+        set_delay(1 + int((draw >> 16) % 11));
+        break;
+      default:
+        set_delay(int((draw >> 16) % uint64_t(profile.modulus)));
+        break;
+    }
+    if (rule != 1 && column >= columns) continue;
+    hv_profile check;
+    if (hv_profile_from_words(&build, trial.words, &check) == rule) {
+      trial.name = base.name + "_rule" + std::to_string(rule);
+      images.push_back(trial);
+      return int(images.size()) - 1;
+    }
+  }
+  return -1;
+}
+
+// New image: a valid copy with another min-sum offset, or -1
+int tb_image_reoffset(int image) {
+  Image trial = images.at(size_t(image));
+  int offset = (trial.words[0] >> 16) & 7;
+  trial.words[0] = (trial.words[0] & ~(7u << 16)) | (uint32_t((offset + 1) % 4) << 16);
+  trial.name += "_offset";
+  hv_profile check;
+  if (hv_profile_from_words(&build, trial.words, &check) != 0) return -1;
+  images.push_back(trial);
+  return int(images.size()) - 1;
+}
+
+// Table banks as written over APB, and their committed profiles
+
+void tb_table_write(int bank, int profile, int word, unsigned value, int strobe) {
+  uint32_t &target = shadow[bank][profile][word];
+  for (int n = 0; n < 4; n++)
+    if ((strobe >> n) & 1) target = (target & ~(0xffu << (8 * n))) | (value & (0xffu << (8 * n)));
+  known[bank][profile][word] = known[bank][profile][word] || strobe == 0xf;
+}
+
+unsigned tb_table_word(int bank, int profile, int word) { return shadow[bank][profile][word]; }
+
+int tb_table_known(int bank, int profile, int word) { return known[bank][profile][word]; }
+
+// After reset the table contents are undefined and every profile is disabled
+void tb_table_reset() {
+  std::memset(known, 0, sizeof known);
+  std::memset(committed, 0, sizeof committed);
+}
+
+// Commit rules for a bank: returns the first failing rule of the lowest failing profile, or 0,
+// and -1 when an enabled profile was not written completely
+int tb_table_check(int bank, int *error_profile) {
+  *error_profile = 0;
+  for (int p = 0; p < kProfiles; p++) {
+    if (!known[bank][p][0]) return -1;
+    if (!(shadow[bank][p][0] & 1)) continue;
+    for (int w = 1; w < kWords - 1; w++)
+      if (!known[bank][p][w]) return -1;
+    hv_profile profile;
+    int rule = hv_profile_from_words(&build, shadow[bank][p], &profile);
+    if (rule != 0) {
+      *error_profile = p;
+      return rule;
+    }
+  }
+  return 0;
+}
+
+void tb_table_commit(int bank) {
+  for (int p = 0; p < kProfiles; p++) {
+    hv_profile profile{};
+    if (shadow[bank][p][0] & 1) hv_profile_from_words(&build, shadow[bank][p], &profile);
+    committed[bank][p] = profile;
+  }
+}
+
+// A profile that a commit of bank would leave as the active bank has it
+int tb_table_stable(int bank, int active_bank, int profile) {
+  hv_profile written{};
+  if (shadow[bank][profile][0] & 1) hv_profile_from_words(&build, shadow[bank][profile], &written);
+  return same_profile(written, committed[active_bank][profile]);
+}
+
+int tb_profile_enabled(int bank, int profile) { return committed[bank][profile].enabled; }
+
+int tb_profile_same(int profile) { return same_profile(committed[0][profile], committed[1][profile]); }
+
+int tb_profile_memory(int bank, int profile) { return committed[bank][profile].modulus - 1; }
+
+int tb_profile_columns(int bank, int profile) { return committed[bank][profile].k; }
+
+int tb_profile_info_bits(int bank, int profile) {
+  const hv_profile &p = committed[bank][profile];
+  return p.k ? build.symbols - 3 * delta_of(p) : 0;
+}
+
+// B of a descriptor, or -1 when it is invalid
+int tb_frame_bits(int bank, int profile, int length, int shorten) {
+  Descriptor desc = make_descriptor(bank, profile, 0, length, shorten);
+  return desc.valid ? desc.user_bits : -1;
+}
+
+// Decoder jobs
+
+int tb_dec_new(int bank, int profile, int tag, int length, int shorten) {
+  int id = next_job++;
+  DecoderJob &job = decoder_jobs[id];
+  job.desc = make_descriptor(bank, profile, tag, length, shorten);
+  return id;
+}
+
+// Codeword behind the LLRs: random or zero information encoded by the model, or the coded frame
+// that the design's encoder produced for an encoder job
+void tb_dec_source(int id, int source, unsigned long long seed, int encoder_id) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return;
+  Descriptor &desc = job->desc;
+  uint64_t state = seed;
+  long count = long(desc.length) * build.symbols;
+  job->code = bit_vector(count);
+  job->source_known = false;
+
+  if (source == kSourceEncoder) {
+    EncoderJob *encoder = encoder_job(encoder_id);
+    if (!encoder) return;
+    for (long n = 0; n < count && n < long(encoder->observed.size()) * 8; n++)
+      put_bit(job->code, n, get_bit(encoder->observed, n));
+    if (encoder->desc.valid && desc.valid && encoder->desc.length == desc.length &&
+        encoder->desc.shorten == desc.shorten && same_profile(encoder->desc.profile, desc.profile)) {
+      job->source = encoder->effective;
+      job->source_known = true;
+    }
+    return;
+  }
+  if (!desc.valid) {
+    random_bits(job->code, count, &state);
+    return;
+  }
+  job->source = bit_vector(desc.user_bits);
+  if (source == kSourceRandom) random_bits(job->source, desc.user_bits, &state);
+  hv_encode(&build, &desc.profile, desc.length, desc.shorten, job->source.data(), job->code.data());
+  job->source_known = true;
+}
+
+void tb_dec_channel(int id, int channel, double ebn0, unsigned long long seed) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return;
+  uint64_t state = seed;
+  fill_channel(*job, channel, ebn0, &state);
+}
+
+// Wrong sign on every variable of check (row, slot, lane) inside the frame
+void tb_dec_flip_check(int id, int row, int slot, int lane) {
+  DecoderJob *job = decoder_job(id);
+  if (!job || !job->desc.valid) return;
+  const hv_profile &profile = job->desc.profile;
+  for (int k = 0; k < profile.k; k++) {
+    int y = 0;
+    int symbol = 0;
+    if (!edge_variable(profile, row, slot, lane, k, &y, &symbol)) continue;
+    int8_t &value = job->llr[size_t(y) * build.symbols + symbol];
+    value = int8_t(value < 0 ? 15 : -15);
+  }
+  job->noiseless = false;
+}
+
+void tb_dec_flip_symbol(int id, int slot, int symbol) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return;
+  int8_t &value = job->llr[size_t(slot) * build.symbols + symbol];
+  value = int8_t(value < 0 ? 15 : -15);
+  job->noiseless = false;
+}
+
+// Random LLRs at forced positions, which the decoder must ignore
+void tb_dec_forced_garbage(int id, unsigned long long seed) {
+  DecoderJob *job = decoder_job(id);
+  if (!job || !job->desc.valid) return;
+  uint64_t state = seed;
+  std::vector<uint8_t> mask(size_t(build.symbols));
+  for (int t = 0; t < job->desc.length; t++) {
+    hv_forced_mask(&build, &job->desc.profile, job->desc.length, job->desc.shorten, t, mask.data());
+    for (int s = 0; s < build.symbols; s++)
+      if (mask[s]) job->llr[size_t(t) * build.symbols + s] = int8_t(int(splitmix(&state) % 32) - 16);
+  }
+}
+
+// Packet on llr_*: N slots, tlast early on slot arg, N + arg slots with tlast on the last, or arg
+// slots for an invalid descriptor
+void tb_dec_packet(int id, int shape, int arg, unsigned long long seed) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return;
+  uint64_t state = seed;
+  const int symbols = build.symbols;
+  int length = job->desc.length;
+  job->flags = 0;
+
+  switch (shape) {
+    case kShapeEarly:
+      job->slots = arg + 1;
+      job->last_slot = -1;
+      job->flags |= kFlagEarly;
+      break;
+    case kShapeMissing:
+      job->slots = length + arg;
+      job->last_slot = length - 1;
+      job->flags |= kFlagMissing;
+      break;
+    case kShapeAny:
+      job->slots = arg;
+      job->last_slot = -1;
+      break;
+    default:
+      job->slots = length;
+      job->last_slot = length - 1;
+      break;
+  }
+  size_t have = job->llr.size();
+  job->llr.resize(size_t(job->slots) * symbols, 0);
+  for (size_t n = have; n < job->llr.size(); n++) job->llr[n] = int8_t(int(splitmix(&state) % 32) - 16);
+}
+
+// Prediction of the decoded frame; returns its number of beats
+int tb_dec_finish(int id) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return 0;
+  Descriptor &desc = job->desc;
+  const int symbols = build.symbols;
+
+  if (!desc.valid) {
+    job->flags = 0;
+    job->last_slot = -1;
+    job->status = hv_frame_status{};
+    job->status.desc_invalid = 1;
+    job->info.clear();
+    job->beats = 1;
+    return job->beats;
+  }
+
+  std::vector<int8_t> frame(size_t(desc.length) * symbols, 0);
+  size_t used = std::min(frame.size(), job->llr.size());
+  std::copy(job->llr.begin(), job->llr.begin() + long(used), frame.begin());
+
+  job->info = bit_vector(std::max(desc.user_bits, 1));
+  hv_decode(&build, &desc.profile, desc.length, desc.shorten, frame.data(), job->info.data(), &job->status);
+  job->status.tag = desc.tag;
+  job->status.tlast_early = (job->flags & kFlagEarly) != 0;
+  job->status.tlast_missing = (job->flags & kFlagMissing) != 0;
+  job->flags |= kFlagValid;
+  if (job->status.uncorrectable) job->flags |= kFlagUncorrectable;
+  if (job->source_known && job->noiseless && !(job->flags & (kFlagEarly | kFlagMissing))) job->flags |= kFlagExact;
+  job->beats = std::max((desc.user_bits + kBeatBits - 1) / kBeatBits, 1);
+  return job->beats;
+}
+
+int tb_dec_slots(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job ? job->slots : 0;
+}
+
+int tb_dec_last_slot(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job ? job->last_slot : -1;
+}
+
+int tb_dec_flags(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job ? job->flags : 0;
+}
+
+int tb_dec_user_bits(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job && job->desc.valid ? job->desc.user_bits : 0;
+}
+
+long long tb_dec_corrected(int id, int zeros) {
+  DecoderJob *job = decoder_job(id);
+  if (!job) return 0;
+  return zeros ? job->status.corrected_zeros : job->status.corrected_ones;
+}
+
+void tb_dec_slot(int id, int slot, svBitVecVal *data, svBit *last) {
+  DecoderJob *job = decoder_job(id);
+  const int symbols = build.symbols;
+  clear_vector(data, symbols * kLlrBits);
+  *last = 0;
+  if (!job) return;
+  for (int s = 0; s < symbols; s++)
+    put_field(data, s * kLlrBits, kLlrBits, uint32_t(job->llr[size_t(slot) * symbols + s]) & 0x1fu);
+  *last = slot == job->slots - 1;
+}
+
+// Expected beat from the model, and the source information for noiseless frames
+void tb_dec_beat(int id, int beat, svBitVecVal *expected, svBitVecVal *source) {
+  DecoderJob *job = decoder_job(id);
+  clear_vector(expected, kBeatBits);
+  clear_vector(source, kBeatBits);
+  if (!job || !job->desc.valid) return;
+  pack_beat(job->info, job->desc.user_bits, beat, expected);
+  if (job->source_known) pack_beat(job->source, job->desc.user_bits, beat, source);
+}
+
+void tb_dec_user(int id, svBitVecVal *user) {
+  DecoderJob *job = decoder_job(id);
+  clear_vector(user, 48);
+  if (!job) return;
+  const hv_frame_status &status = job->status;
+  put_field(user, 0, 16, uint32_t(job->desc.tag));
+  put_field(user, kUncorrectableBit, 1, uint32_t(status.uncorrectable));
+  put_field(user, kDescInvalidBit, 1, uint32_t(status.desc_invalid));
+  put_field(user, kTlastEarlyBit, 1, uint32_t(status.tlast_early));
+  put_field(user, kTlastMissingBit, 1, uint32_t(status.tlast_missing));
+  put_field(user, kWeightBit, kWeightWidth, uint32_t(status.syndrome_weight));
+}
+
+void tb_dec_free(int id) { decoder_jobs.erase(id); }
+
+// Encoder jobs
+
+int tb_enc_new(int bank, int profile, int tag, int length, int shorten) {
+  int id = next_job++;
+  EncoderJob &job = encoder_jobs[id];
+  job.desc = make_descriptor(bank, profile, tag, length, shorten);
+  return id;
+}
+
+// Information packet: shape normal, early (arg beats), missing (arg extra beats) or any (arg beats)
+void tb_enc_packet(int id, int shape, int arg, int ones, unsigned long long seed) {
+  EncoderJob *job = encoder_job(id);
+  if (!job) return;
+  uint64_t state = seed;
+  Descriptor &desc = job->desc;
+  int needed = std::max((desc.user_bits + kBeatBits - 1) / kBeatBits, 1);
+  job->flags = 0;
+
+  switch (shape) {
+    case kShapeEarly:
+      job->beats = arg;
+      job->flags |= kFlagEarly;
+      break;
+    case kShapeMissing:
+      job->beats = needed + arg;
+      job->flags |= kFlagMissing;
+      break;
+    case kShapeAny:
+      job->beats = arg;
+      break;
+    default:
+      job->beats = needed;
+      break;
+  }
+  long sent_bits = long(job->beats) * kBeatBits;
+  job->info = bit_vector(sent_bits);
+  if (ones)
+    for (long n = 0; n < sent_bits; n++) put_bit(job->info, n, 1);
+  else
+    random_bits(job->info, sent_bits, &state);
+
+  // Bits the encoder uses: the first B bits, zero where an early tlast cut the packet short
+  job->effective = bit_vector(std::max(desc.user_bits, 1));
+  if (desc.valid)
+    for (long b = 0; b < desc.user_bits; b++) put_bit(job->effective, b, b < sent_bits ? get_bit(job->info, b) : 0);
+}
+
+// Expected coded frame; returns its number of slots, zero for an invalid descriptor
+int tb_enc_finish(int id) {
+  EncoderJob *job = encoder_job(id);
+  if (!job) return 0;
+  Descriptor &desc = job->desc;
+  if (!desc.valid) {
+    job->flags &= ~(kFlagEarly | kFlagMissing);
+    return 0;
+  }
+  job->flags |= kFlagValid;
+  long count = long(desc.length) * build.symbols;
+  job->code = bit_vector(count);
+  job->observed = bit_vector(count);
+  hv_encode(&build, &desc.profile, desc.length, desc.shorten, job->effective.data(), job->code.data());
+  return desc.length;
+}
+
+int tb_enc_beats(int id) {
+  EncoderJob *job = encoder_job(id);
+  return job ? job->beats : 0;
+}
+
+int tb_enc_flags(int id) {
+  EncoderJob *job = encoder_job(id);
+  return job ? job->flags : 0;
+}
+
+int tb_enc_data_slots(int id) {
+  EncoderJob *job = encoder_job(id);
+  return job && job->desc.valid ? job->desc.data_slots : 0;
+}
+
+int tb_enc_user_bits(int id) {
+  EncoderJob *job = encoder_job(id);
+  return job && job->desc.valid ? job->desc.user_bits : 0;
+}
+
+int tb_enc_info_bits(int id) {
+  EncoderJob *job = encoder_job(id);
+  return job && job->desc.valid ? job->desc.info_bits : 0;
+}
+
+void tb_enc_beat(int id, int beat, svBitVecVal *data, svBit *last) {
+  EncoderJob *job = encoder_job(id);
+  clear_vector(data, kBeatBits);
+  *last = 0;
+  if (!job) return;
+  pack_beat(job->info, long(job->beats) * kBeatBits, beat, data);
+  *last = beat == job->beats - 1;
+}
+
+void tb_enc_slot(int id, int slot, svBitVecVal *data) {
+  EncoderJob *job = encoder_job(id);
+  const int symbols = build.symbols;
+  clear_vector(data, symbols);
+  if (!job || job->code.empty()) return;
+  for (int s = 0; s < symbols; s++)
+    if (get_bit(job->code, long(slot) * symbols + s)) data[s / 32] |= 1u << (s % 32);
+}
+
+void tb_enc_observe(int id, int slot, const svBitVecVal *data) {
+  EncoderJob *job = encoder_job(id);
+  if (!job || job->observed.empty()) return;
+  const int symbols = build.symbols;
+  for (int s = 0; s < symbols; s++) put_bit(job->observed, long(slot) * symbols + s, get_vector_bit(data, s));
+}
+
+// Syndrome weight of the coded frame seen on enc_out
+int tb_enc_syndrome(int id) {
+  EncoderJob *job = encoder_job(id);
+  if (!job || job->observed.empty()) return -1;
+  return hv_syndrome_weight(&build, &job->desc.profile, job->desc.length, job->observed.data());
+}
+
+void tb_enc_free(int id) { encoder_jobs.erase(id); }
+
+}  // extern "C"

@@ -1,0 +1,295 @@
+// Classes of the top-level testbench
+package tb_pkg;
+  import hv_pkg::*;
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TABLE = 12'h800;
+  localparam int unsigned BANK_BYTES = 'h400;
+  localparam int unsigned PROFILE_BYTES = 'h80;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
+`ifdef HV_LAYOUT
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0B7C_1F30;
+`else
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0F7C_3F90;
+`endif
+  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
+  localparam int unsigned MAX_WAIT_STATES = 2;
+  localparam int unsigned COMMIT_LIMIT = 4096;
+  localparam int unsigned REPORT_LIMIT = 40;
+
+  // CTRL and STATUS fields
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+  localparam int unsigned STATUS_ACTIVE_BANK = 0;
+  localparam int unsigned STATUS_COMMIT_PENDING = 1;
+  localparam int unsigned STATUS_INACTIVE_LOCKED = 2;
+  localparam int unsigned STATUS_COMMIT_ERROR = 3;
+  localparam int unsigned STATUS_ERROR_PROFILE = 8;
+  localparam int unsigned STATUS_ERROR_RULE = 12;
+
+  // Counters in register order
+  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNT_DEC_FRAMES = 0;
+  localparam int unsigned COUNT_DEC_UNCORRECT = 1;
+  localparam int unsigned COUNT_DEC_INVALID = 2;
+  localparam int unsigned COUNT_DEC_EARLY = 3;
+  localparam int unsigned COUNT_DEC_MISSING = 4;
+  localparam int unsigned COUNT_ENC_FRAMES = 5;
+  localparam int unsigned COUNT_ENC_INVALID = 6;
+  localparam int unsigned COUNT_ENC_EARLY = 7;
+  localparam int unsigned COUNT_ENC_MISSING = 8;
+  localparam int unsigned COUNT_CORRECTED_ONES = 9;
+  localparam int unsigned COUNT_CORRECTED_ZEROS = 10;
+
+  // Interrupt sources
+  localparam int unsigned IRQ_SOURCES = 9;
+  localparam int unsigned IRQ_COMMIT_DONE = 0;
+  localparam int unsigned IRQ_COMMIT_FAIL = 1;
+  localparam int unsigned IRQ_DEC_INVALID = 2;
+  localparam int unsigned IRQ_DEC_EARLY = 3;
+  localparam int unsigned IRQ_DEC_MISSING = 4;
+  localparam int unsigned IRQ_DEC_UNCORRECTABLE = 5;
+  localparam int unsigned IRQ_ENC_INVALID = 6;
+  localparam int unsigned IRQ_ENC_EARLY = 7;
+  localparam int unsigned IRQ_ENC_MISSING = 8;
+
+  // Job flags from the model side
+  localparam int unsigned FLAG_VALID = 1;
+  localparam int unsigned FLAG_EARLY = 2;
+  localparam int unsigned FLAG_MISSING = 4;
+  localparam int unsigned FLAG_UNCORRECTABLE = 8;
+  localparam int unsigned FLAG_EXACT = 16;
+
+  typedef enum int {
+    SOURCE_RANDOM  = 0,
+    SOURCE_ZERO    = 1,
+    SOURCE_ENCODER = 2
+  } source_e;
+
+  typedef enum int {
+    CHANNEL_NOISELESS = 0,
+    CHANNEL_AWGN      = 1,
+    CHANNEL_FULL      = 2,
+    CHANNEL_GARBAGE   = 3
+  } channel_e;
+
+  typedef enum int {
+    SHAPE_NORMAL  = 0,
+    SHAPE_EARLY   = 1,
+    SHAPE_MISSING = 2,
+    SHAPE_ANY     = 3
+  } shape_e;
+
+  // Frame sizes that the random generators draw
+  typedef enum int {
+    SIZE_TAIL_ONLY = 0,
+    SIZE_ONE_BEAT  = 1,
+    SIZE_BEATS     = 2,
+    SIZE_LONG      = 3
+  } size_e;
+
+  // Reference model and stimulus data
+  import "DPI-C" function void tb_model_init(input int layout);
+  import "DPI-C" function int tb_images_load(input string list_path);
+  import "DPI-C" function int tb_images();
+  import "DPI-C" function string tb_image_name(input int image);
+  import "DPI-C" function int unsigned tb_image_word(
+    input int image,
+    input int word
+  );
+  import "DPI-C" function int tb_image_rule(input int image);
+  import "DPI-C" function int tb_image_enabled(input int image);
+  import "DPI-C" function int tb_image_violate(
+    input int image,
+    input int rule,
+    input longint unsigned seed
+  );
+  import "DPI-C" function int tb_image_reoffset(input int image);
+
+  import "DPI-C" function void tb_table_write(
+    input int bank,
+    input int profile,
+    input int word,
+    input int unsigned value,
+    input int strobe
+  );
+  import "DPI-C" function int unsigned tb_table_word(
+    input int bank,
+    input int profile,
+    input int word
+  );
+  import "DPI-C" function void tb_table_reset();
+  import "DPI-C" function int tb_table_check(
+    input  int bank,
+    output int error_profile
+  );
+  import "DPI-C" function void tb_table_commit(input int bank);
+  import "DPI-C" function int tb_table_stable(
+    input int bank,
+    input int active_bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_enabled(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_memory(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_columns(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_info_bits(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_frame_bits(
+    input int bank,
+    input int profile,
+    input int length,
+    input int shorten
+  );
+
+  import "DPI-C" function int tb_dec_new(
+    input int bank,
+    input int profile,
+    input int tag,
+    input int length,
+    input int shorten
+  );
+  import "DPI-C" function void tb_dec_source(
+    input int id,
+    input int source,
+    input longint unsigned seed,
+    input int encoder_id
+  );
+  import "DPI-C" function void tb_dec_channel(
+    input int id,
+    input int channel,
+    input real ebn0,
+    input longint unsigned seed
+  );
+  import "DPI-C" function void tb_dec_flip_check(
+    input int id,
+    input int row,
+    input int slot,
+    input int lane
+  );
+  import "DPI-C" function void tb_dec_flip_symbol(
+    input int id,
+    input int slot,
+    input int symbol
+  );
+  import "DPI-C" function void tb_dec_forced_garbage(
+    input int id,
+    input longint unsigned seed
+  );
+  import "DPI-C" function void tb_dec_packet(
+    input int id,
+    input int shape,
+    input int arg,
+    input longint unsigned seed
+  );
+  import "DPI-C" function int tb_dec_finish(input int id);
+  import "DPI-C" function int tb_dec_slots(input int id);
+  import "DPI-C" function int tb_dec_last_slot(input int id);
+  import "DPI-C" function int tb_dec_flags(input int id);
+  import "DPI-C" function int tb_dec_user_bits(input int id);
+  import "DPI-C" function longint tb_dec_corrected(
+    input int id,
+    input int zeros
+  );
+  import "DPI-C" function void tb_dec_slot(
+    input int id,
+    input int slot,
+    output bit [LLR_SLOT_W-1:0] data,
+    output bit last
+  );
+  import "DPI-C" function void tb_dec_beat(
+    input int id,
+    input int beat,
+    output bit [BEAT_W-1:0] expected,
+    output bit [BEAT_W-1:0] source
+  );
+  import "DPI-C" function void tb_dec_user(
+    input int id,
+    output bit [DEC_USER_W-1:0] user
+  );
+  import "DPI-C" function void tb_dec_free(input int id);
+
+  import "DPI-C" function int tb_enc_new(
+    input int bank,
+    input int profile,
+    input int tag,
+    input int length,
+    input int shorten
+  );
+  import "DPI-C" function void tb_enc_packet(
+    input int id,
+    input int shape,
+    input int arg,
+    input int ones,
+    input longint unsigned seed
+  );
+  import "DPI-C" function int tb_enc_finish(input int id);
+  import "DPI-C" function int tb_enc_beats(input int id);
+  import "DPI-C" function int tb_enc_flags(input int id);
+  import "DPI-C" function int tb_enc_data_slots(input int id);
+  import "DPI-C" function int tb_enc_user_bits(input int id);
+  import "DPI-C" function int tb_enc_info_bits(input int id);
+  import "DPI-C" function void tb_enc_beat(
+    input int id,
+    input int beat,
+    output bit [BEAT_W-1:0] data,
+    output bit last
+  );
+  import "DPI-C" function void tb_enc_slot(
+    input int id,
+    input int slot,
+    output bit [SLOT_SYMBOLS-1:0] data
+  );
+  import "DPI-C" function void tb_enc_observe(
+    input int id,
+    input int slot,
+    input bit [SLOT_SYMBOLS-1:0] data
+  );
+  import "DPI-C" function int tb_enc_syndrome(input int id);
+  import "DPI-C" function void tb_enc_free(input int id);
+
+  // Text padded with spaces to a table column
+  function automatic string pad(string text, int width);
+    string padded = text;
+    while (padded.len() < width) padded = {padded, " "};
+    return padded;
+  endfunction
+
+  // Failed testbench assertions in tb_top
+  int assertion_failures = 0;
+
+  `include "tb_random.svh"
+  `include "tb_stall.svh"
+  `include "tb_shared.svh"
+  `include "tb_job.svh"
+  `include "tb_dec_job.svh"
+  `include "tb_enc_job.svh"
+  `include "tb_apb_driver.svh"
+  `include "tb_desc_driver.svh"
+  `include "tb_llr_driver.svh"
+  `include "tb_info_driver.svh"
+  `include "tb_scoreboard.svh"
+  `include "tb_dec_monitor.svh"
+  `include "tb_enc_monitor.svh"
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+
+endpackage

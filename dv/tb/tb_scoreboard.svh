@@ -1,0 +1,412 @@
+// Predicted frames in descriptor order, expected counters and interrupts, and measurements
+class tb_scoreboard;
+  protected virtual tb_fec_if bus;
+  protected tb_shared shared;
+
+  tb_dec_job dec_expected[$];
+  tb_enc_job enc_expected[$];
+
+  // Coded frames waiting for the demapper model
+  tb_enc_job loopback[$];
+  bit loopback_enabled;
+
+  longint unsigned counters[COUNTERS];
+  bit [IRQ_SOURCES-1:0] irq_expected;
+
+  // Latency checks: off, continuous LLR input, or random LLR gaps
+  typedef enum int {
+    LATENCY_OFF,
+    LATENCY_CONTINUOUS,
+    LATENCY_GAPS
+  } latency_e;
+  latency_e latency_mode;
+  bit encoder_timing;
+
+  // Results
+  int dec_frames;
+  int dec_error_frames;
+  int dec_uncorrectable;
+  int dec_exact;
+  int enc_frames;
+  int latency_checked;
+  int latency_failed;
+  int first_beat_checked;
+  int encoder_slots_timed;
+  longint unsigned latency_min;
+  longint unsigned latency_max;
+  string latency_rows[$];
+  int latency_after_gap;
+  longint unsigned coded_slots;
+  protected bit coded_valid_known;
+  protected longint unsigned coded_valid;
+  longint unsigned coded_first;
+  longint unsigned coded_last;
+
+  function new(virtual tb_fec_if bus, tb_shared shared);
+    this.bus = bus;
+    this.shared = shared;
+    latency_min = '1;
+  endfunction
+
+  function bit idle();
+    return dec_expected.size() == 0 && enc_expected.size() == 0 && loopback.size() == 0;
+  endfunction
+
+  // Frames in flight are dropped by a reset, and the counters and interrupt status are cleared
+  function void flush();
+    dec_expected.delete();
+    enc_expected.delete();
+    loopback.delete();
+    coded_valid_known = 1'b0;
+    foreach (counters[n]) counters[n] = 0;
+    irq_expected = '0;
+  endfunction
+
+  function void expect_dec(tb_dec_job job);
+    dec_expected.push_back(job);
+    if (job.valid()) begin
+      counters[COUNT_DEC_FRAMES]++;
+      counters[COUNT_CORRECTED_ONES] += job.corrected_ones;
+      counters[COUNT_CORRECTED_ZEROS] += job.corrected_zeros;
+      if (job.uncorrectable()) begin
+        counters[COUNT_DEC_UNCORRECT]++;
+        irq_expected[IRQ_DEC_UNCORRECTABLE] = 1'b1;
+      end
+      if (job.early()) begin
+        counters[COUNT_DEC_EARLY]++;
+        irq_expected[IRQ_DEC_EARLY] = 1'b1;
+      end
+      if (job.missing()) begin
+        counters[COUNT_DEC_MISSING]++;
+        irq_expected[IRQ_DEC_MISSING] = 1'b1;
+      end
+    end else begin
+      counters[COUNT_DEC_INVALID]++;
+      irq_expected[IRQ_DEC_INVALID] = 1'b1;
+    end
+  endfunction
+
+  function void expect_enc(tb_enc_job job);
+    if (job.valid()) begin
+      enc_expected.push_back(job);
+      counters[COUNT_ENC_FRAMES]++;
+      if (job.early()) begin
+        counters[COUNT_ENC_EARLY]++;
+        irq_expected[IRQ_ENC_EARLY] = 1'b1;
+      end
+      if (job.missing()) begin
+        counters[COUNT_ENC_MISSING]++;
+        irq_expected[IRQ_ENC_MISSING] = 1'b1;
+      end
+    end else begin
+      counters[COUNT_ENC_INVALID]++;
+      irq_expected[IRQ_ENC_INVALID] = 1'b1;
+      job.checked = 1'b1;
+    end
+  endfunction
+
+  function void clear_measurement();
+    coded_slots = 0;
+    coded_first = 0;
+    coded_last  = 0;
+  endfunction
+
+  // Decoded frames
+
+  // First cycle in which a beat is valid
+  function void dec_valid(logic last);
+    tb_dec_job job;
+    if (dec_expected.size() == 0) return;
+    job = dec_expected[0];
+    if (job.beats_seen == 0) begin
+      job.first_beat_valid = bus.cycle;
+      job.low_before_first_beat = bus.advance_low;
+    end
+    if (last === 1'b1) begin
+      job.last_beat_valid = bus.cycle;
+      job.low_before_last_beat = bus.advance_low;
+    end
+  endfunction
+
+  function void dec_beat(logic [BEAT_W-1:0] data, logic last, logic [DEC_USER_W-1:0] user);
+    tb_dec_job job;
+    bit [BEAT_W-1:0] expected;
+    bit [BEAT_W-1:0] source;
+    bit expected_last;
+    logic [DEC_USER_W-1:0] expected_user;
+    int index;
+
+    shared.last_activity = bus.cycle;
+    if (dec_expected.size() == 0) begin
+      shared.error($sformatf("dec_out: unexpected beat, tlast %b tuser 0x%012h", last, user));
+      return;
+    end
+    job   = dec_expected[0];
+    index = job.beats_seen;
+    tb_dec_beat(job.id, index, expected, source);
+    expected_last = index == job.beats - 1;
+    expected_user = expected_last ? job.user : '0;
+
+    if (data !== expected)
+      shared.error($sformatf(
+                   "dec_out: %s beat %0d of %0d: data expected %h seen %h (differing bits %h)",
+                   job.describe(),
+                   index,
+                   job.beats,
+                   expected,
+                   data,
+                   expected ^ data
+                   ));
+    if (last !== expected_last || user !== expected_user) begin
+      string expected_status = status_text(expected_user);
+      string seen_status = status_text(user);
+      shared.error($sformatf(
+                   "dec_out: %s beat %0d of %0d: tlast expected %b seen %b, tuser expected %s seen %s",
+                   job.describe(),
+                   index,
+                   job.beats,
+                   expected_last,
+                   last,
+                   expected_status,
+                   seen_status
+                   ));
+    end
+    if (job.exact() && expected !== source)
+      shared.error($sformatf(
+                   "model: %s beat %0d: noiseless frame decodes to %h, its source is %h",
+                   job.describe(),
+                   index,
+                   expected,
+                   source
+                   ));
+    else if (job.exact() && data !== source)
+      shared.error($sformatf(
+                   "dec_out: %s beat %0d: noiseless frame decoded to %h, its source is %h",
+                   job.describe(),
+                   index,
+                   data,
+                   source
+                   ));
+    job.beats_seen++;
+
+    // The frame ends at either tlast, so that one lost beat is reported once
+    if (last === 1'b1 || expected_last) begin
+      void'(dec_expected.pop_front());
+      job.checked = 1'b1;
+      if (job.valid()) dec_frames++;
+      else dec_error_frames++;
+      if (job.uncorrectable()) dec_uncorrectable++;
+      if (job.exact()) dec_exact++;
+      check_latency(job);
+      job.release_model();
+    end
+  endfunction
+
+  function string status_text(logic [DEC_USER_W-1:0] user);
+    dec_status_t status;
+    status = user;
+    return $sformatf(
+        "{tag %0d, uncorrectable %b, invalid %b, early %b, missing %b, weight %0d%s}",
+        status.tag,
+        status.uncorrectable,
+        status.desc_invalid,
+        status.tlast_early,
+        status.tlast_missing,
+        status.syndrome_weight,
+        status.reserved_low != 0 || status.reserved_high != 0 ? ", reserved set" : ""
+    );
+  endfunction
+
+  // Latency from the last LLR slot to the tlast beat. Cycles with advance low are counted strictly
+  // between the two events. A slot N-1 that arrives after a gap inside its frame finds the input
+  // buffer empty (the output is always ready here), and then the difference is one more.
+  protected function void check_latency(tb_dec_job job);
+    longint unsigned latency;
+    longint unsigned stalls;
+    longint unsigned expected;
+    longint unsigned first_latency;
+    string name;
+    bit passed;
+    if (latency_mode == LATENCY_OFF || !job.valid() || job.last_slot < 0 || job.early()) return;
+    if (latency_mode == LATENCY_CONTINUOUS && !job.continuous) return;
+
+    latency  = job.last_beat_valid - job.last_cycle;
+    stalls   = job.low_before_last_beat - job.low_through_last;
+    expected = longint'(DECODER_LATENCY);
+    if (latency_mode == LATENCY_GAPS && job.gap_before_last) expected++;
+    passed = latency_mode == LATENCY_CONTINUOUS ? latency == expected : latency - stalls == expected;
+    latency_checked++;
+    if (job.gap_before_last) latency_after_gap++;
+    if (latency < latency_min) latency_min = latency;
+    if (latency > latency_max) latency_max = latency;
+    name = pad(job.profile_name, 16);
+    latency_rows.push_back($sformatf(
+                           "%s %5d %6d %8d %7d  %s",
+                           name,
+                           job.length,
+                           job.user_bits,
+                           latency,
+                           stalls,
+                           passed ? "yes" : "no"
+                           ));
+    if (!passed) begin
+      latency_failed++;
+      shared.error($sformatf(
+                   "latency: %s B %0d: %s",
+                   job.describe(),
+                   job.user_bits,
+                   $sformatf(
+                       "slot N-1 accepted in cycle %0d%s, tlast beat valid in cycle %0d, %0d cycles with %0d of advance low, expected %0d",
+                       job.last_cycle,
+                       job.gap_before_last ? " after a gap" : "",
+                       job.last_beat_valid,
+                       latency,
+                       stalls,
+                       expected
+                   )
+                   ));
+    end
+
+    // First beat of a frame with more than one beat, its descriptor 20 cycles ahead of slot 0
+    if (latency_mode == LATENCY_CONTINUOUS && job.user_bits > BEAT_W &&
+        job.desc_cycle + 20 <= job.first_cycle) begin
+      first_latency = job.first_beat_valid - job.first_cycle;
+      first_beat_checked++;
+      if (first_latency != longint'(DECODER_LATENCY) + 1)
+        shared.error($sformatf(
+                     "latency: %s B %0d: %s",
+                     job.describe(),
+                     job.user_bits,
+                     $sformatf(
+                         "slot 0 accepted in cycle %0d, first beat valid in cycle %0d, %0d cycles, expected %0d",
+                         job.first_cycle,
+                         job.first_beat_valid,
+                         first_latency,
+                         DECODER_LATENCY + 1
+                     )
+                     ));
+    end
+  endfunction
+
+  // Coded frames
+
+  function void enc_valid();
+    tb_enc_job job;
+    if (enc_expected.size() == 0) return;
+    job = enc_expected[0];
+    if (job.slots_seen < job.slots) job.slot_valid[job.slots_seen] = bus.cycle;
+  endfunction
+
+  function void enc_slot(logic [SLOT_SYMBOLS-1:0] data, logic last, logic [ENC_USER_W-1:0] user);
+    tb_enc_job job;
+    bit [SLOT_SYMBOLS-1:0] expected;
+    bit expected_last;
+    int index;
+    int weight;
+
+    shared.last_activity = bus.cycle;
+    if (enc_expected.size() == 0) begin
+      shared.error($sformatf("enc_out: unexpected slot, tlast %b tuser %0d", last, user));
+      return;
+    end
+    if (coded_slots == 0) coded_first = bus.cycle;
+    coded_slots++;
+    coded_last = bus.cycle;
+    job = enc_expected[0];
+    index = job.slots_seen;
+    tb_enc_slot(job.id, index, expected);
+    tb_enc_observe(job.id, index, data);
+    expected_last = index == job.slots - 1;
+
+    if (data !== expected)
+      shared.error($sformatf(
+                   "enc_out: %s slot %0d: expected %h seen %h (differing bits %h)",
+                   job.describe(),
+                   index,
+                   expected,
+                   data,
+                   expected ^ data
+                   ));
+    if (last !== expected_last || user !== ENC_USER_W'(job.tag))
+      shared.error($sformatf(
+                   "enc_out: %s slot %0d of %0d: tlast expected %b seen %b, tuser expected %0d seen %0d",
+                   job.describe(),
+                   index,
+                   job.slots,
+                   expected_last,
+                   last,
+                   job.tag,
+                   user
+                   ));
+    job.slots_seen++;
+
+    if (last === 1'b1 || expected_last) begin
+      void'(enc_expected.pop_front());
+      job.checked = 1'b1;
+      enc_frames++;
+      weight = tb_enc_syndrome(job.id);
+      if (weight != 0)
+        shared.error($sformatf(
+                     "enc_out: %s: coded frame has syndrome weight %0d", job.describe(), weight));
+      if (encoder_timing) check_encoder_timing(job);
+      if (loopback_enabled) begin
+        job.keep = 1'b1;
+        loopback.push_back(job);
+      end
+      job.release_model();
+    end
+  endfunction
+
+  // Slot t is valid in cycle max(A + ENCODER_LATENCY, V + 1), where V is the cycle in which the
+  // slot before it was valid and A the cycle in which the beat holding the slot's last information
+  // bit was accepted (the tlast beat when an early tlast cut that bit off, the ignored beat for
+  // slot 0 of a frame with B = 0). A slot without information has only the second bound.
+  protected function void check_encoder_timing(tb_enc_job job);
+    longint unsigned expected;
+    longint unsigned arrival;
+    bit has_information;
+    int last_bit;
+    int beat;
+    int reported;
+    for (int t = 0; t < job.slots; t++) begin
+      has_information = 1'b0;
+      if (job.user_bits == 0) begin
+        has_information = t == 0;
+        beat = 0;
+      end else if (t * job.info_bits < job.user_bits) begin
+        last_bit = (t + 1) * job.info_bits;
+        if (last_bit > job.user_bits) last_bit = job.user_bits;
+        beat = (last_bit - 1) / BEAT_W;
+        if (beat >= job.beats) beat = job.beats - 1;
+        has_information = 1'b1;
+      end
+      arrival = has_information ? job.beat_cycle[beat] + longint'(ENCODER_LATENCY) : 0;
+      if (!has_information && !coded_valid_known) begin
+        coded_valid_known = 1'b1;
+        coded_valid = job.slot_valid[t];
+        continue;
+      end
+      expected = arrival;
+      if (coded_valid_known && coded_valid + 1 > expected) expected = coded_valid + 1;
+      encoder_slots_timed++;
+      if (job.slot_valid[t] != expected && reported < 3) begin
+        reported++;
+        shared.error($sformatf(
+                     "encoder timing: %s slot %0d valid in cycle %0d, expected cycle %0d",
+                     job.describe(),
+                     t,
+                     job.slot_valid[t],
+                     expected
+                     ));
+      end
+      coded_valid_known = 1'b1;
+      coded_valid = job.slot_valid[t];
+    end
+  endfunction
+
+  // Timing starts afresh, with the output ready from now on
+  function void start_encoder_timing();
+    encoder_timing = 1'b1;
+    coded_valid_known = 1'b0;
+  endfunction
+endclass

@@ -1,0 +1,807 @@
+// Test sequences, selected by +test=NAME
+class tb_tests;
+  protected virtual tb_fec_if bus;
+  protected tb_random random;
+  tb_env env;
+  string name;
+  int frames;
+  int longest;
+  protected bit stop_generators;
+
+  function new(virtual tb_fec_if bus);
+    this.bus = bus;
+  endfunction
+
+  task run();
+    longint unsigned seed;
+    string profiles;
+    seed = 1;
+    if (!$value$plusargs("test=%s", name)) name = "";
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("profiles=%s", profiles)) profiles = "";
+    if (!$value$plusargs("frames=%d", frames)) frames = 0;
+    if (!$value$plusargs("longest=%d", longest)) longest = 0;
+    $display("test %s, seed %0d", name, seed);
+
+    env = new(bus, seed);
+    if (longest >= 200) env.longest_frame = longest;
+    random = env.random.split();
+    if (!env.load_images(profiles)) begin
+      env.report();
+      return;
+    end
+    env.start();
+
+    case (name)
+      "registers": test_registers();
+      "loopback": test_loopback();
+      "random": test_random();
+      "errors": test_errors();
+      "commit": test_commit();
+      "reset": test_reset();
+      "corner": test_corner();
+      "latency": latency_rounds(tb_scoreboard::LATENCY_CONTINUOUS);
+      "latency_gaps": latency_rounds(tb_scoreboard::LATENCY_GAPS);
+      "throughput": test_throughput();
+      default: begin
+        env.shared.error($sformatf("unknown test '%s'", name));
+        env.report();
+        return;
+      end
+    endcase
+    env.finish();
+  endtask
+
+  // Helpers
+
+  function void all_stalls(int unsigned percent, int unsigned longest);
+    env.dec_desc.stall.set(percent, longest);
+    env.enc_desc.stall.set(percent, longest);
+    env.llr.stall.set(percent, longest);
+    env.info.stall.set(percent, longest);
+    env.dec_out.stall.set(percent, longest);
+    env.enc_out.stall.set(percent, longest);
+  endfunction
+
+  // Each stream end gets its own stall rate, up to percent
+  function void random_stalls(int unsigned percent, int unsigned longest);
+    env.dec_desc.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.enc_desc.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.llr.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.info.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.dec_out.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.enc_out.stall.set(random.below(percent + 1), random.between(1, longest));
+  endfunction
+
+  task wait_queue_below(int limit);
+    while (env.llr.waiting() >= limit || env.info.waiting() >= limit) env.cycles(1);
+  endtask
+
+  task decoder_generator(int count, int error_percent);
+    tb_dec_job job;
+    int made = 0;
+    while (made < count && !stop_generators) begin
+      wait_queue_below(4);
+      job = env.random_dec(env.random_size(), error_percent);
+      if (job == null) begin
+        env.cycles(8);
+        continue;
+      end
+      env.submit_dec(job);
+      made++;
+      env.cycles(random.below(200));
+    end
+  endtask
+
+  task encoder_generator(int count, int error_percent);
+    tb_enc_job job;
+    int made = 0;
+    while (made < count && !stop_generators) begin
+      wait_queue_below(4);
+      job = env.random_enc(env.random_size(), error_percent);
+      if (job == null) begin
+        env.cycles(8);
+        continue;
+      end
+      env.submit_enc(job);
+      made++;
+      env.cycles(random.below(200));
+    end
+  endtask
+
+  // New table entries: each enabled entry keeps its image, gets another one or a copy with
+  // another offset; disabled entries stay disabled
+  function void rewrite_entries(output int entries[PROFILES]);
+    int bank = env.shared.active_bank;
+    int image;
+    int choice;
+    for (int p = 0; p < PROFILES; p++) begin
+      image = env.committed_image[bank][p];
+      entries[p] = image;
+      choice = random.below(3);
+      if (image < 0 || choice == 0) continue;
+      if (choice == 1) entries[p] = env.usable[random.below(env.usable.size())];
+      else if (tb_image_reoffset(image) >= 0) entries[p] = tb_images() - 1;
+    end
+  endfunction
+
+  function int enabled_profile(int skip = -1);
+    int choices[$];
+    for (int p = 0; p < PROFILES; p++) begin
+      if (p != skip && tb_profile_enabled(env.shared.active_bank, p) != 0) choices.push_back(p);
+    end
+    return choices.size() == 0 ? -1 : choices[random.below(choices.size())];
+  endfunction
+
+  function tb_dec_job good_dec(int profile = -1, size_e size = SIZE_BEATS);
+    int length;
+    int shorten;
+    real ebn0;
+    channel_e channel;
+    if (profile < 0) profile = enabled_profile();
+    env.frame_size(profile, size, length, shorten);
+    channel = env.random_channel(ebn0);
+    return env.make_dec(profile, length, shorten, channel, ebn0, SHAPE_NORMAL, 0);
+  endfunction
+
+  function tb_enc_job good_enc(int profile = -1, size_e size = SIZE_BEATS);
+    int length;
+    int shorten;
+    if (profile < 0) profile = enabled_profile();
+    env.frame_size(profile, size, length, shorten);
+    return env.make_enc(profile, length, shorten, SHAPE_NORMAL, 0);
+  endfunction
+
+  function int needed_beats(int profile, int length, int shorten);
+    int bits = tb_frame_bits(env.shared.active_bank, profile, length, shorten);
+    return bits <= 0 ? 1 : (bits + BEAT_W - 1) / BEAT_W;
+  endfunction
+
+  // Registers
+
+  task test_registers();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] value;
+    logic [3:0] strobe;
+    int entries[PROFILES];
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h018, 12'h01C, 12'h04C, 12'h050, 12'h100, 12'h7FC};
+
+    // Reset values
+    env.check_register(ADDR_ID, ID_VALUE, "ID");
+    env.check_register(ADDR_BUILD, BUILD_VALUE, "BUILD");
+    env.check_register(ADDR_CTRL, '0, "CTRL");
+    env.check_register(ADDR_STATUS, '0, "STATUS");
+    env.check_register(ADDR_IRQ_STATUS, '0, "IRQ_STATUS");
+    env.check_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, "IRQ_ENABLE");
+    for (int n = 0; n < COUNTERS; n++)
+      env.check_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * n), '0, env.counter_name(n));
+
+    // Unmapped addresses
+    foreach (unmapped[n]) begin
+      env.read_register(unmapped[n], data, 1'b1);
+      if (data !== '0)
+        env.shared.error($sformatf("read of unmapped 0x%03h returned 0x%08h", unmapped[n], data));
+      env.write_register(unmapped[n], APB_DATA_W'(random.next()), 4'hf, 1'b1);
+    end
+
+    // Read-only registers ignore writes
+    env.write_register(ADDR_ID, '0);
+    env.write_register(ADDR_BUILD, '0);
+    env.write_register(ADDR_STATUS, '1);
+    env.write_register(ADDR_COUNTERS, '1);
+    env.check_register(ADDR_ID, ID_VALUE, "ID after a write");
+    env.check_register(ADDR_BUILD, BUILD_VALUE, "BUILD after a write");
+    env.check_register(ADDR_STATUS, '0, "STATUS after a write");
+    env.check_register(ADDR_COUNTERS, '0, "DEC_FRAMES after a write");
+
+    // IRQ_ENABLE byte strobes
+    env.write_register(ADDR_IRQ_ENABLE, 32'h0000_00FF, 4'b0001);
+    env.check_register(ADDR_IRQ_ENABLE, 32'h0000_01FF, "IRQ_ENABLE, low byte written");
+    env.write_register(ADDR_IRQ_ENABLE, 32'h0000_0000, 4'b0010);
+    env.check_register(ADDR_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE, second byte written");
+    env.write_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    env.check_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, "IRQ_ENABLE restored");
+
+    // The active bank refuses writes
+    value = APB_DATA_W'(random.next());
+    env.write_register(env.table_address(0, random.below(PROFILES), random.below(PROFILE_WORDS)),
+                       value, 4'hf, 1'b1);
+
+    // Table words read back as written, with byte strobes
+    for (int n = 0; n < 40; n++) begin
+      int profile = random.below(PROFILES);
+      int word = n < 8 ? PROFILE_WORDS - 1 : random.below(PROFILE_WORDS);
+      value = APB_DATA_W'(random.next());
+      env.write_register(env.table_address(1, profile, word), value);
+      tb_table_write(1, profile, word, value, 'hf);
+      value  = APB_DATA_W'(random.next());
+      strobe = 4'(random.next());
+      env.write_register(env.table_address(1, profile, word), value, strobe);
+      tb_table_write(1, profile, word, value, int'(strobe));
+      env.check_register(env.table_address(1, profile, word), tb_table_word(1, profile, word),
+                         "table word after a strobed write");
+    end
+
+    // Address bits 1:0 of a table word are ignored
+    for (int n = 0; n < 4; n++) begin
+      int profile = random.below(PROFILES);
+      int word = random.below(PROFILE_WORDS);
+      value = APB_DATA_W'(random.next());
+      env.write_register(env.table_address(1, profile, word) | APB_ADDR_W'(random.between(1, 3)),
+                         value);
+      tb_table_write(1, profile, word, value, 'hf);
+      env.check_register(env.table_address(1, profile, word), value,
+                         "table word written at an unaligned address");
+    end
+
+    // A commit with every profile disabled succeeds
+    foreach (entries[p]) entries[p] = -1;
+    env.load_bank(entries);
+    env.commit();
+
+    // irq follows IRQ_ENABLE
+    env.check_register(ADDR_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE, "IRQ_STATUS after a commit");
+    if (bus.irq !== 1'b0) env.shared.error("irq high for a disabled source");
+    env.write_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET | (32'h1 << IRQ_COMMIT_DONE));
+    env.irq_enable = IRQ_ENABLE_RESET | (32'h1 << IRQ_COMMIT_DONE);
+    env.cycles(2);
+    if (bus.irq !== 1'b1) env.shared.error("irq low for an enabled source");
+    env.check_counters();
+
+    // Counters, then CLEAR_COUNTERS; every descriptor is invalid with no profile enabled
+    for (int n = 0; n < 2; n++) env.submit_dec(invalid_dec());
+    for (int n = 0; n < 3; n++)
+      env.submit_enc(env.make_enc(random.below(PROFILES), 64, 0, SHAPE_ANY, 1 + n));
+    env.drain();
+    env.check_counters();
+    for (int n = 0; n < 2; n++) env.submit_dec(invalid_dec());
+    env.drain();
+    env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS);
+    env.check_register(ADDR_CTRL, '0, "CTRL after CLEAR_COUNTERS");
+    foreach (env.board.counters[n]) env.board.counters[n] = 0;
+    env.check_counters();
+  endtask
+
+  // With no profile enabled every descriptor is invalid
+  function tb_dec_job invalid_dec();
+    int profile = random.below(PROFILES);
+    int length = random.between(MIN_FRAME, 100);
+    int slots = random.between(1, 4);
+    return env.make_dec(profile, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, slots);
+  endfunction
+
+  // Loopback: encoder output through the demapper model into the decoder
+
+  task test_loopback();
+    tb_enc_job job;
+    if (frames == 0) frames = 24;
+    env.setup_tables(PROFILES);
+    all_stalls(15, 6);
+    env.board.loopback_enabled = 1'b1;
+    for (int n = 0; n < frames; n++) begin
+      wait_queue_below(3);
+      job = env.random_enc(env.random_size());
+      env.submit_enc(job);
+    end
+    env.drain();
+  endtask
+
+  // Random traffic with stalls on every stream
+
+  task test_random();
+    if (frames == 0) frames = 30;
+    env.setup_tables(PROFILES - 1);
+    random_stalls(40, 12);
+    stop_generators = 1'b0;
+    fork
+      begin
+        fork
+          decoder_generator(frames, 8);
+          encoder_generator(frames, 8);
+        join
+        stop_generators = 1'b1;
+      end
+      begin
+        while (!stop_generators) begin
+          for (int n = random.between(1000, 3000); n > 0 && !stop_generators; n--) env.cycles(1);
+          random_stalls(40, 12);
+        end
+      end
+    join
+    env.drain();
+  endtask
+
+  // Errors between good frames
+
+  task test_errors();
+    int profile;
+    int length;
+    int shorten;
+    int tail_profile;
+    int slots;
+    tb_dec_job dec_job;
+    tb_enc_job enc_job;
+    env.setup_tables(PROFILES - 2);
+    all_stalls(10, 4);
+
+    // Decoder: invalid descriptors, early and missing tlast
+    env.submit_dec(good_dec());
+    for (int kind = 0; kind < 12; kind++) begin
+      case (kind % 4)
+        0: begin
+          env.invalid_descriptor(profile, length, shorten);
+          slots   = random.between(1, 6);
+          dec_job = env.make_dec(profile, length, shorten, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, slots);
+        end
+        1: begin
+          profile = enabled_profile();
+          env.frame_size(profile, SIZE_BEATS, length, shorten);
+          slots = kind < 4 ? 1 : random.between(1, length - 1);
+          dec_job = env.make_dec(profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_EARLY,
+                                 slots - 1);
+        end
+        2: begin
+          profile = enabled_profile();
+          env.frame_size(profile, SIZE_BEATS, length, shorten);
+          slots = kind < 4 ? 1 : random.between(1, 5);
+          dec_job =
+              env.make_dec(profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_MISSING, slots);
+        end
+        default: begin
+          // Invalid descriptor whose packet also ends early
+          env.invalid_descriptor(profile, length, shorten);
+          dec_job = env.make_dec(profile, length, shorten, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, 1);
+        end
+      endcase
+      env.submit_dec(dec_job);
+      env.submit_dec(good_dec());
+    end
+
+    // Encoder: the same between good frames
+    env.submit_enc(good_enc());
+    for (int kind = 0; kind < 12; kind++) begin
+      case (kind % 4)
+        0: begin
+          env.invalid_descriptor(profile, length, shorten);
+          enc_job = env.make_enc(profile, length, shorten, SHAPE_ANY, random.between(1, 4));
+        end
+        1: begin
+          profile = enabled_profile();
+          env.frame_size(profile, SIZE_LONG, length, shorten);
+          slots   = random.between(1, needed_beats(profile, length, shorten) - 1);
+          enc_job = env.make_enc(profile, length, shorten, SHAPE_EARLY, slots);
+        end
+        2: begin
+          profile = enabled_profile();
+          env.frame_size(profile, SIZE_BEATS, length, shorten);
+          enc_job = env.make_enc(profile, length, shorten, SHAPE_MISSING, random.between(1, 3));
+        end
+        default: begin
+          // Invalid with B = 0 sends one ignored beat, followed by two valid frames
+          profile = enabled_profile();
+          enc_job = env.make_enc(profile, random.between(1, MIN_FRAME - 1), 0, SHAPE_ANY, 1);
+          env.submit_enc(enc_job);
+          enc_job = good_enc(profile);
+          env.submit_enc(enc_job);
+          enc_job = good_enc(profile);
+        end
+      endcase
+      env.submit_enc(enc_job);
+      env.submit_enc(good_enc());
+    end
+
+    // Valid frames with B = 0 on both directions, one beat each
+    tail_profile = enabled_profile();
+    env.submit_enc(good_enc(tail_profile, SIZE_TAIL_ONLY));
+    env.submit_enc(good_enc(tail_profile, SIZE_TAIL_ONLY));
+    env.submit_enc(good_enc());
+    env.submit_dec(good_dec(tail_profile, SIZE_TAIL_ONLY));
+    env.submit_dec(good_dec());
+    env.drain();
+    env.check_counters();
+
+    // A burst of invalid descriptors with the egress stalled
+    env.dec_out.stall.paused = 1'b1;
+    env.enc_out.stall.paused = 1'b1;
+    for (int n = 0; n < 30; n++) begin
+      if (n % 10 == 5) begin
+        env.submit_dec(good_dec());
+        env.submit_enc(good_enc());
+      end
+      env.invalid_descriptor(profile, length, shorten);
+      slots = random.between(1, 3);
+      env.submit_dec(env.make_dec(profile, length, shorten, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, slots
+                     ));
+      env.invalid_descriptor(profile, length, shorten);
+      slots = random.between(1, 2);
+      env.submit_enc(env.make_enc(profile, length, shorten, SHAPE_ANY, slots));
+    end
+    env.cycles(5000);
+    env.dec_out.stall.paused = 1'b0;
+    env.enc_out.stall.paused = 1'b0;
+    env.drain();
+  endtask
+
+  // Tables and commit
+
+  task test_commit();
+    int entries[PROFILES];
+    int profile;
+    int second;
+    int image;
+    int rule;
+    int bank;
+    int word;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] original;
+    logic [APB_ADDR_W-1:0] address;
+
+    // Commit with the encoder idle, then rewrite and commit again
+    env.setup_tables(PROFILES - 2);
+    for (int p = 0; p < PROFILES; p++)
+      if (tb_profile_enabled(env.shared.active_bank, p) != 0) env.submit_enc(good_enc(p));
+    env.drain();
+    for (int round = 0; round < 2; round++) begin
+      rewrite_entries(entries);
+      env.load_bank(entries);
+      env.commit();
+      for (int p = 0; p < PROFILES; p++) begin
+        if (tb_profile_enabled(env.shared.active_bank, p) == 0) continue;
+        env.submit_enc(good_enc(p));
+        env.submit_dec(good_dec(p));
+      end
+      env.drain();
+    end
+    env.check_counters();
+
+    // A commit that breaks each rule is refused with its profile and rule
+    for (rule = 1; rule <= 4; rule++) begin
+      foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+      profile = enabled_profile();
+      image   = tb_image_violate(entries[profile], rule, random.next());
+      if (image < 0) begin
+        env.shared.error($sformatf("testbench: no table found that breaks rule %0d", rule));
+        continue;
+      end
+      entries[profile] = image;
+      second = enabled_profile(profile);
+      if (second > profile) begin
+        image = tb_image_violate(entries[second], rule % 4 + 1, random.next());
+        if (image >= 0) entries[second] = image;
+      end
+      env.load_bank(entries);
+      env.commit();
+      if (env.expected_commit_rule() != rule)
+        env.shared.error(
+            $sformatf(
+            "testbench: table meant to break rule %0d breaks %0d", rule, env.expected_commit_rule()
+            ));
+      env.cycles(2);
+      if (bus.irq !== 1'b1) env.shared.error("irq low after a refused commit");
+      env.check_counters();
+      env.submit_dec(good_dec());
+      env.submit_enc(good_enc());
+      env.drain();
+    end
+
+    // Queued descriptors of the old bank keep it locked after a commit. Both descriptor FIFOs are
+    // filled while no LLR slot or information beat is sent, so that some descriptors must still
+    // be queued whatever the block prepares ahead. Their profile is the same in the new bank, so
+    // the ones left waiting at the port may be stamped with either bank.
+    profile = enabled_profile();
+    rewrite_entries(entries);
+    entries[profile] = env.committed_image[env.shared.active_bank][profile];
+    env.llr.stall.paused = 1'b1;
+    env.info.stall.paused = 1'b1;
+    for (int n = 0; n < 2 * DESC_FIFO_DEPTH; n++) begin
+      env.submit_dec(good_dec(profile, SIZE_ONE_BEAT));
+      env.submit_enc(good_enc(profile, SIZE_ONE_BEAT));
+    end
+    while (!env.dec_desc.blocked(64) || !env.enc_desc.blocked(64)) env.cycles(1);
+    env.load_bank(entries);
+    env.commit();
+    env.check_register(ADDR_STATUS, 32'h1 << STATUS_INACTIVE_LOCKED,
+                       "STATUS with old descriptors queued", 32'h1 << STATUS_INACTIVE_LOCKED);
+    bank = 1 - env.shared.active_bank;
+    word = random.below(PROFILE_WORDS);
+    address = env.table_address(bank, profile, word);
+    env.read_register(address, original);
+    env.write_register(address, ~original, 4'hf, 1'b1);
+    env.read_register(address, data);
+    if (data !== original) begin
+      env.shared.error($sformatf(
+                       "table word 0x%03h changed from 0x%08h to 0x%08h by a refused write",
+                       address,
+                       original,
+                       data
+                       ));
+      tb_table_write(bank, profile, word, data, 'hf);
+    end
+
+    // A commit of the locked bank waits for those descriptors
+    env.commit_start();
+    env.cycles(500);
+    env.check_register(ADDR_STATUS, 32'h1 << STATUS_COMMIT_PENDING, "STATUS while the commit waits",
+                       32'h1 << STATUS_COMMIT_PENDING);
+    env.check_register(ADDR_CTRL, 32'h1 << CTRL_COMMIT, "CTRL while the commit waits",
+                       32'h1 << CTRL_COMMIT);
+    env.llr.stall.paused  = 1'b0;
+    env.info.stall.paused = 1'b0;
+    env.commit_finish(200_000);
+    env.drain();
+
+    // The other bank is free again
+    env.wait_inactive_free();
+    address =
+        env.table_address(1 - env.shared.active_bank, random.below(PROFILES), PROFILE_WORDS - 1);
+    data = APB_DATA_W'(random.next());
+    env.write_register(address, data);
+    env.check_register(address, data, "table word after the bank was freed");
+    env.check_counters();
+
+    // Commits while descriptors are queued in both FIFOs under random stalls
+    random_stalls(30, 8);
+    fork
+      decoder_generator(frames == 0 ? 24 : frames, 5);
+      encoder_generator(frames == 0 ? 24 : frames, 5);
+      begin
+        for (int n = 0; n < 3; n++) begin
+          env.cycles(random.between(300, 2000));
+          rewrite_entries(entries);
+          env.load_bank(entries);
+          env.commit();
+        end
+      end
+    join
+    env.drain();
+  endtask
+
+  // Reset in mid-traffic
+
+  task test_reset();
+    int rounds = frames == 0 ? 3 : frames;
+    env.setup_tables(PROFILES - 1);
+    for (int round = 0; round < rounds; round++) begin
+      random_stalls(30, 8);
+      stop_generators = 1'b0;
+      fork
+        decoder_generator(1000, 5);
+        encoder_generator(1000, 5);
+        begin
+          env.cycles(random.between(1500, 5000));
+          stop_generators = 1'b1;
+        end
+      join
+
+      // Reset, with a transfer on every input port in the first cycle after it
+      $display("cycle %0d: reset with %0d decoded and %0d coded frames outstanding", bus.cycle,
+               env.board.dec_expected.size(), env.board.enc_expected.size());
+      env.reset(random.between(1, 12), 1'b1);
+      while (!env.first_read.done) env.cycles(1);
+      if (env.first_read.error || env.first_read.read_data !== '0)
+        env.shared.error($sformatf(
+                         "STATUS read in the first cycle after reset: 0x%08h, PSLVERR %b",
+                         env.first_read.read_data,
+                         env.first_read.error
+                         ));
+      env.drain();
+      env.check_counters();
+
+      // Clean operation
+      env.setup_tables(PROFILES - 1);
+      for (int n = 0; n < 4; n++) begin
+        env.submit_dec(good_dec(-1, env.random_size()));
+        env.submit_enc(good_enc(-1, env.random_size()));
+      end
+      env.drain();
+      env.check_counters();
+    end
+  endtask
+
+  // Corner cases of the requirements
+
+  task test_corner();
+    int entries[PROFILES];
+    int memory;
+    int first;
+    int second;
+    int profile;
+    int columns;
+    int length;
+    int shorten;
+    int slot;
+    tb_dec_job job;
+    env.setup_tables(PROFILES);
+    all_stalls(10, 4);
+
+    // Frames no longer than their termination tail
+    for (int p = 0; p < PROFILES; p++) begin
+      memory = tb_profile_memory(env.shared.active_bank, p);
+      if (memory >= MIN_FRAME) begin
+        length = MIN_FRAME;
+        env.submit_dec(env.make_dec(p, length, 0, CHANNEL_NOISELESS, 0.0, SHAPE_NORMAL, 0));
+        env.submit_enc(env.make_enc(p, length, 0, SHAPE_NORMAL, 0));
+        length = memory;
+        env.submit_dec(env.make_dec(p, length, 0, CHANNEL_AWGN, 2.0, SHAPE_NORMAL, 0));
+        env.submit_enc(env.make_enc(p, length, 0, SHAPE_NORMAL, 0));
+      end
+      length = memory + 1 < MIN_FRAME ? MIN_FRAME : memory + 1;
+      env.submit_dec(env.make_dec(p, length, 0, CHANNEL_NOISELESS, 0.0, SHAPE_NORMAL, 0));
+      env.submit_enc(env.make_enc(p, length, 0, SHAPE_NORMAL, 0));
+    end
+    env.drain();
+
+    // The longest frame on both directions
+    profile = enabled_profile();
+    env.submit_dec(env.make_dec(profile, MAX_FRAME, 0, CHANNEL_AWGN, 3.0, SHAPE_NORMAL, 0));
+    env.submit_enc(env.make_enc(profile, MAX_FRAME, 0, SHAPE_NORMAL, 0));
+    env.drain();
+
+    // Back-to-back frames of different memory, continuous input
+    first  = -1;
+    second = -1;
+    for (int p = 0; p < PROFILES; p++) begin
+      memory = tb_profile_memory(env.shared.active_bank, p);
+      if (first < 0) first = p;
+      else if (second < 0 && memory != tb_profile_memory(env.shared.active_bank, first)) second = p;
+    end
+    if (second < 0) begin
+      env.shared.error("the tables hold no two profiles of different memory");
+      second = first;
+    end
+    all_stalls(0, 1);
+    env.board.latency_mode = tb_scoreboard::LATENCY_CONTINUOUS;
+    for (int n = 0; n < 10; n++) begin
+      profile = n % 2 == 0 ? first : second;
+      env.frame_size(profile, n < 4 ? SIZE_ONE_BEAT : SIZE_BEATS, length, shorten);
+      env.submit_dec(env.make_dec(profile, length, shorten, CHANNEL_AWGN, 3.0, SHAPE_NORMAL, 0));
+      env.submit_enc(env.make_enc(profile, length, shorten, SHAPE_NORMAL, 0));
+    end
+    env.drain();
+    env.board.latency_mode = tb_scoreboard::LATENCY_OFF;
+
+    // Egress stall in mid-window
+    for (int n = 0; n < 4; n++) begin
+      env.frame_size(enabled_profile(), SIZE_LONG, length, shorten);
+      env.submit_dec(good_dec(-1, SIZE_LONG));
+    end
+    env.cycles(DECODER_LATENCY + random.between(100, 400));
+    env.dec_out.stall.paused = 1'b1;
+    env.cycles(3000);
+    env.dec_out.stall.paused = 1'b0;
+    env.drain();
+
+    // All LLRs at full magnitude, with the wrong sign on every variable of one check
+    all_stalls(10, 4);
+    for (int n = 0; n < 12; n++) begin
+      profile = enabled_profile();
+      columns = tb_profile_columns(env.shared.active_bank, profile);
+      env.frame_size(profile, SIZE_BEATS, length, shorten);
+      job  = env.make_dec(profile, length, shorten, CHANNEL_FULL, 0.0, SHAPE_NORMAL, 0);
+      slot = n % 3 == 0 ? 0 : n % 3 == 1 ? length - 1 : random.below(length);
+      if (n < 9)
+        tb_dec_flip_check(job.id, random.below(ROWS), slot, random.below(SLOT_SYMBOLS / columns));
+      else tb_dec_flip_symbol(job.id, slot, random.below(SLOT_SYMBOLS));
+      env.finish_dec(job);
+      env.submit_dec(job);
+    end
+    env.drain();
+
+    // A table commit while the old profile still decodes
+    profile = enabled_profile();
+    for (int n = 0; n < 4; n++) begin
+      env.submit_dec(good_dec(profile, SIZE_LONG));
+      env.submit_enc(good_enc(profile, SIZE_LONG));
+    end
+    while (env.board.dec_expected.size() > 2) env.cycles(1);
+    foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+    first = tb_image_reoffset(entries[profile]);
+    if (first >= 0) entries[profile] = first;
+    env.load_bank(entries);
+    env.commit();
+    for (int n = 0; n < 4; n++) begin
+      env.submit_dec(good_dec(profile, SIZE_BEATS));
+      env.submit_enc(good_enc(profile, SIZE_BEATS));
+    end
+    env.drain();
+  endtask
+
+  // Latency of every profile for B = 0, B <= 128 and B > 128
+
+  // Three frames of every enabled profile on both directions, the descriptors queued ahead
+  task latency_round(tb_scoreboard::latency_e mode, output int frames_sent);
+    frames_sent = 0;
+    env.board.latency_mode = mode;
+    if (mode == tb_scoreboard::LATENCY_CONTINUOUS) env.board.start_encoder_timing();
+    env.llr.stall.paused = 1'b1;
+    for (int p = 0; p < PROFILES; p++) begin
+      if (tb_profile_enabled(env.shared.active_bank, p) == 0) continue;
+      for (int size = SIZE_TAIL_ONLY; size <= SIZE_BEATS; size++) begin
+        env.submit_dec(good_dec(p, size_e'(size)));
+        env.submit_enc(good_enc(p, size_e'(size)));
+        frames_sent++;
+      end
+    end
+    env.cycles(64);
+    env.llr.stall.paused = 1'b0;
+    env.drain();
+    env.board.latency_mode   = tb_scoreboard::LATENCY_OFF;
+    env.board.encoder_timing = 1'b0;
+  endtask
+
+  // Every usable image, eight to a bank
+  task latency_rounds(tb_scoreboard::latency_e mode);
+    int entries [PROFILES];
+    int next;
+    int checked;
+    int sent;
+    next = 0;
+    while (next < env.usable.size()) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        entries[p] = next < env.usable.size() ? env.usable[next] : -1;
+        next++;
+      end
+      env.load_bank(entries);
+      env.commit();
+      checked = env.board.latency_checked;
+      if (mode == tb_scoreboard::LATENCY_CONTINUOUS) all_stalls(0, 1);
+      else env.llr.stall.set(30, 6);
+      latency_round(mode, sent);
+      if (mode == tb_scoreboard::LATENCY_CONTINUOUS && env.board.latency_checked - checked != sent)
+        env.shared.error($sformatf(
+                         "latency: only %0d of %0d frames had continuous input",
+                         env.board.latency_checked - checked,
+                         sent
+                         ));
+    end
+
+    $display("%s     N      B  latency  stalls  pass", pad("profile", 16));
+    foreach (env.board.latency_rows[n]) $display("%s", env.board.latency_rows[n]);
+  endtask
+
+  // Input utilization with back-to-back 256-slot frames of random profiles
+
+  task test_throughput();
+    localparam int unsigned LENGTH = 256;
+    real utilization;
+    real coded_rate;
+    channel_e channel;
+    longint unsigned span;
+    if (frames == 0) frames = 12;
+    env.setup_tables(PROFILES);
+    all_stalls(0, 1);
+
+    // Descriptors queued ahead
+    env.llr.stall.paused  = 1'b1;
+    env.info.stall.paused = 1'b1;
+    for (int n = 0; n < frames; n++) begin
+      channel = random.chance(50) ? CHANNEL_AWGN : CHANNEL_NOISELESS;
+      env.submit_dec(env.make_dec(enabled_profile(), LENGTH, 0, channel, 3.5));
+      env.submit_enc(env.make_enc(enabled_profile(), LENGTH, 0, SHAPE_NORMAL, 0));
+    end
+    env.cycles(64);
+    env.llr.clear_measurement();
+    env.board.clear_measurement();
+    env.board.start_encoder_timing();
+    env.llr.stall.paused  = 1'b0;
+    env.info.stall.paused = 1'b0;
+    env.drain();
+    env.board.encoder_timing = 1'b0;
+
+    span = env.llr.last_accept - env.llr.first_accept + 1;
+    utilization = real'(env.llr.accepted) / real'(span);
+    $display("decoder input: %0d LLR slots in %0d cycles, utilization %.2f%%", env.llr.accepted,
+             span, 100.0 * utilization);
+    if (env.llr.accepted != longint'(frames) * LENGTH)
+      env.shared.error(
+          $sformatf("decoder input: %0d slots accepted, %0d sent", env.llr.accepted, frames * LENGTH
+          ));
+    if (utilization < 0.98)
+      env.shared.error($sformatf(
+                       "decoder input utilization %.2f%% is below 98%%", 100.0 * utilization));
+    span = env.board.coded_last - env.board.coded_first + 1;
+    coded_rate = real'(env.board.coded_slots) / real'(span);
+    $display("encoder output: %0d coded slots in %0d cycles, %.2f%% of cycles",
+             env.board.coded_slots, span, 100.0 * coded_rate);
+  endtask
+endclass

@@ -1,0 +1,126 @@
+// Top-level testbench of Helvellyn-FEC
+module tb_top;
+  import hv_pkg::*;
+  import tb_pkg::*;
+
+  logic clk;
+
+  tb_fec_if bus (.clk(clk));
+
+  hv_fec_top dut (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .paddr(bus.paddr),
+      .psel(bus.psel),
+      .penable(bus.penable),
+      .pwrite(bus.pwrite),
+      .pwdata(bus.pwdata),
+      .pstrb(bus.pstrb),
+      .pprot(bus.pprot),
+      .prdata(bus.prdata),
+      .pready(bus.pready),
+      .pslverr(bus.pslverr),
+      .irq(bus.irq),
+      .dec_desc_tvalid(bus.dec_desc_tvalid),
+      .dec_desc_tready(bus.dec_desc_tready),
+      .dec_desc_tdata(bus.dec_desc_tdata),
+      .llr_tvalid(bus.llr_tvalid),
+      .llr_tready(bus.llr_tready),
+      .llr_tdata(bus.llr_tdata),
+      .llr_tlast(bus.llr_tlast),
+      .dec_out_tvalid(bus.dec_out_tvalid),
+      .dec_out_tready(bus.dec_out_tready),
+      .dec_out_tdata(bus.dec_out_tdata),
+      .dec_out_tlast(bus.dec_out_tlast),
+      .dec_out_tuser(bus.dec_out_tuser),
+      .enc_desc_tvalid(bus.enc_desc_tvalid),
+      .enc_desc_tready(bus.enc_desc_tready),
+      .enc_desc_tdata(bus.enc_desc_tdata),
+      .enc_in_tvalid(bus.enc_in_tvalid),
+      .enc_in_tready(bus.enc_in_tready),
+      .enc_in_tdata(bus.enc_in_tdata),
+      .enc_in_tlast(bus.enc_in_tlast),
+      .enc_out_tvalid(bus.enc_out_tvalid),
+      .enc_out_tready(bus.enc_out_tready),
+      .enc_out_tdata(bus.enc_out_tdata),
+      .enc_out_tlast(bus.enc_out_tlast),
+      .enc_out_tuser(bus.enc_out_tuser)
+  );
+
+  assign bus.advance = dut.advance;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Port rules of the specification
+  logic [7:0] handshakes;
+  assign handshakes = {
+    bus.dec_desc_tready,
+    bus.llr_tready,
+    bus.enc_desc_tready,
+    bus.enc_in_tready,
+    bus.dec_out_tvalid,
+    bus.enc_out_tvalid,
+    bus.pready,
+    bus.irq
+  };
+
+  // verilog_format: off
+  default disable iff (!$sampled(bus.rst_n));
+  // verilog_format: on
+
+  quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !bus.rst_n |-> handshakes == '0)
+  else failed("a tready, tvalid, pready or irq output is not low in reset");
+
+  known_controls :
+  assert property (@(posedge clk) !$isunknown({handshakes, bus.pslverr}))
+  else failed("a control output is unknown");
+
+  dec_out_held :
+  assert property (@(posedge clk) bus.dec_out_tvalid && !bus.dec_out_tready |=> bus.dec_out_tvalid
+      && $stable(
+      {bus.dec_out_tdata, bus.dec_out_tlast, bus.dec_out_tuser}
+  ))
+  else failed("dec_out changed before its transfer");
+
+  enc_out_held :
+  assert property (@(posedge clk) bus.enc_out_tvalid && !bus.enc_out_tready |=> bus.enc_out_tvalid
+      && $stable(
+      {bus.enc_out_tdata, bus.enc_out_tlast, bus.enc_out_tuser}
+  ))
+  else failed("enc_out changed before its transfer");
+
+  dec_out_known :
+  assert property (@(posedge clk) bus.dec_out_tvalid |-> !$isunknown(
+      {bus.dec_out_tdata, bus.dec_out_tlast, bus.dec_out_tuser}
+  ))
+  else failed("dec_out payload unknown");
+
+  enc_out_known :
+  assert property (@(posedge clk) bus.enc_out_tvalid |-> !$isunknown(
+      {bus.enc_out_tdata, bus.enc_out_tlast, bus.enc_out_tuser}
+  ))
+  else failed("enc_out payload unknown");
+
+  prdata_known :
+  assert property (@(posedge clk) bus.psel && bus.penable && bus.pready && !bus.pwrite |->
+      !$isunknown(
+      bus.prdata
+  ))
+  else failed("prdata unknown");
+
+  function automatic void failed(string message);
+    assertion_failures++;
+    $display("ERROR time %0t: assertion: %s", $time, message);
+  endfunction
+
+  initial begin
+    tb_tests tests;
+    tests = new(bus);
+    tests.run();
+    $finish;
+  end
+endmodule
