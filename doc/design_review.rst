@@ -27,8 +27,9 @@ says so.
        beats through the next tlast, an early tlast pads the frame to N, and a
        missing tlast ends the frame at N and discards through the next tlast.
      - Scheduler testbench (``make test-sched``): random invalid descriptors,
-       early and missing tlast under random stalls. Top-level error test not
-       landed yet.
+       early and missing tlast under random stalls. Top-level error test
+       (``make test-tb_errors``) on both directions, with a burst of invalid
+       descriptors while the egress is stalled.
    * - 2
      - K = 6, M = 40, N = 256, group delays 0, 13 and 26: slot 250 is touched
        only by row 0, because rows 1 and 2 fall beyond slot 255. A stage that
@@ -60,7 +61,9 @@ says so.
        its record is built from that bank. A bank is free once no queued or
        prepared descriptor carries its stamp.
      - Register self-test (``make test-regs``): commit waits for the stamp,
-       locked writes refused. Top-level commit tests not landed yet.
+       locked writes refused. Top-level commit test (``make test-tb_commit``)
+       with descriptors queued in both FIFOs under random stalls. Formal proof
+       of the bank lock (``make formal``).
    * - 5
      - With the profile record pushed to the next stage when a frame's first
        slot entered a stage, back-to-back 32-slot frames needed six record
@@ -77,15 +80,17 @@ says so.
      - Inherent to a pipeline decoder whose chain moves with its input. The
        specification states the latency with the LLR stream continuous within
        frames and the output ready, and each stall cycle adds one cycle.
-     - Top-level latency test, not landed yet.
+     - Top-level latency tests (``make test-tb_latency`` with continuous
+       input, ``make test-tb_latency_gaps`` with gaps, which is a known issue
+       while its expected figure is settled).
    * - 7
      - A frame of one beat (B <= 128) must carry the status and so waits for
        slot N - 1. Its first-beat latency was above the formula.
      - low
      - Latency is defined from the last accepted LLR slot to the tlast beat.
        The first-beat figure applies only to B > 128.
-     - Top-level latency test with B = 0, B <= 128 and B > 128, not landed
-       yet.
+     - Top-level latency test (``make test-tb_latency``) with B = 0,
+       B <= 128 and B > 128 of every profile.
    * - 8
      - At 48 symbols and the smallest legal memory the twelve-stage block is
        still far past the 40,000-cell limit of one layout run.
@@ -93,7 +98,10 @@ says so.
      - The layout runs at 48 symbols and reduced memory unit by unit, one
        ``hv_stage`` alone and the other units separately, from one config and
        SDC.
-     - ``make pnr``, not run yet.
+     - ``make pnr-UNIT``: ``hv_stage``, ``hv_frame_sched``, ``hv_syndrome``,
+       ``hv_egress``, ``hv_encoder`` and ``hv_cn_array`` routed clean with
+       positive slack at both corners. ``hv_regs``, ``hv_llr_ingress`` and the
+       equivalence runs are not run yet.
    * - 9
      - Delays shared by the columns of a lane group cap the K = 24 code's
        distance at 8. The 24 symbols of one group in one slot meet only 18
@@ -132,4 +140,7 @@ says so.
      - high
      - Every encoder descriptor has exactly one info packet ending in tlast.
        A frame with B = 0 sends one ignored beat.
-     - Encoder tests, not landed yet.
+     - Encoder unit test (``make test-enc``) and top-level error test
+       (``make test-tb_errors``): an invalid descriptor with B = 0 followed by
+       valid frames. Formal proof of the encoder descriptor queue
+       (``make formal``).

@@ -55,4 +55,33 @@ needs and calls the same command.
 
 ## Results
 
-Nothing is measured yet.
+Each figure names the make target that measured it. Synthesis slack is the
+synthesis tool's estimate with wires, clock tree and port buffers, at the ASAP7
+slow corner and 3.125 ns.
+
+| figure | result | target |
+|---|---|---|
+| input utilization, back-to-back 256-slot frames, random profiles, output ready (requirement: at least 98%) | 99.81% to 99.93% (scheduler and ingress) | `make test-sched` |
+| decoder latency, LLR stream continuous within frames, output ready | 976 cycles on every frame checked, equal to the formula | `make test-tb_latency` |
+| encoder throughput | one slot per cycle, back to back | `make test-enc` |
+| fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
+| `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth-hv_stage` |
+| `hv_encoder` at full size | 91,045 cells, slack +96 ps | `make synth-hv_encoder` |
+| other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
+| layout of `hv_stage`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners | `make pnr-UNIT` |
+| formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
+| mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
+
+Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
+(one `hv_stage` alone, the other units separately), from one config and SDC in
+`syn/`, because even the reduced twelve-stage block is far past the size of one
+layout run. The full size goes through `make synth` only.
+
+## Not yet done
+
+- Line and branch coverage has no target yet.
+- Equivalence of the routed netlists (`make eqcheck-UNIT`), layout of
+  `hv_regs` and `hv_llr_ingress`, the gate-level test and the start-from-X
+  check are not run yet.
+- The mutant run is not part of CI while one mutant survives.
+- Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
