@@ -26,11 +26,6 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*.sv rtl/prim/*.f)
 
-# Sources of one build: the size's file list, the shared package and the top's own file unless the
-# list names them, and rtl/ for modules, interfaces and packages that the list does not name yet
-syn_listed = $(foreach word,$(shell cat $(1)),$(if $(filter %.f,$(word)),$(call syn_listed,$(word)),$(word)))
-syn_sources = -f $($(1).list) $(filter-out $(call syn_listed,$($(1).list)),rtl/hv_pkg.sv rtl/$(2).sv) -y rtl
-
 .PHONY: synth pnr check-flow-home
 check-flow-home:
 	@test -d "$(ASAP7)" || { echo "FLOW_HOME does not hold the asap7 platform"; exit 1; }
@@ -38,9 +33,7 @@ check-flow-home:
 # $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES)
 define syn_build
 $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYN_DEPENDS) | check-flow-home
-	@mkdir -p $$(@D)
-	@printf '%s\n' $(call syn_sources,$(1),$(2)) > $$(@D)/sources.f
-	$$(call synth_run,$(2),$$(@D)/sources.f,$$(@D),$(3),$(5))
+	$$(call synth_run,$(2),$($(1).list),$$(@D),$(3),$(5))
 
 ifneq ($(4),)
 .PHONY: $(4)
