@@ -68,7 +68,8 @@ slow corner and 3.125 ns.
 | `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth-hv_stage` |
 | `hv_encoder` at full size | 91,045 cells, slack +96 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners | `make pnr-UNIT` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make eqcheck-UNIT` |
+| layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
 
@@ -80,8 +81,9 @@ layout run. The full size goes through `make synth` only.
 ## Not yet done
 
 - Line and branch coverage has no target yet.
-- Equivalence of the routed netlists (`make eqcheck-UNIT`), layout of
-  `hv_regs` and `hv_llr_ingress`, the gate-level test and the start-from-X
-  check are not run yet.
+- `make pnr` fails on `hv_llr_ingress`, whose macros do not route clean.
+  The gate-level test and the start-from-X check are not run yet. The
+  full-size design is synthesized with the stage built once and the top
+  around it (`make synth`); see `syn/README.rst`.
 - The mutant run is not part of CI while one mutant survives.
 - Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
