@@ -219,7 +219,8 @@ class tb_scoreboard;
 
   // Latency from the last LLR slot to the tlast beat. Cycles with advance low are counted strictly
   // between the two events. A slot N-1 that arrives after a gap inside its frame finds the input
-  // buffer empty (the output is always ready here), and then the difference is one more.
+  // buffer empty (the output is always ready here), and the decoder then idles for one cycle
+  // that does not delay it, so the difference is one less.
   protected function void check_latency(tb_dec_job job);
     longint unsigned latency;
     longint unsigned stalls;
@@ -233,7 +234,7 @@ class tb_scoreboard;
     latency  = job.last_beat_valid - job.last_cycle;
     stalls   = job.low_before_last_beat - job.low_through_last;
     expected = longint'(DECODER_LATENCY);
-    if (latency_mode == LATENCY_GAPS && job.gap_before_last) expected++;
+    if (latency_mode == LATENCY_GAPS && job.gap_before_last) expected--;
     passed = latency_mode == LATENCY_CONTINUOUS ? latency == expected : latency - stalls == expected;
     latency_checked++;
     if (job.gap_before_last) latency_after_gap++;
