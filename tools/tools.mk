@@ -64,8 +64,8 @@ pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # folder and paths through links, so the inputs are copied one folder down. Where the reference
 # findings name values that the RTL leaves open (x, undriven, full_case, parallel_case), the
 # netlist may take any value there.
-# $(call eqcheck_run,TOP,SYNTH_OUTPUT,NETLIST,OUTPUT)
-define eqcheck_run
+# $(call equiv_run,TOP,SYNTH_OUTPUT,NETLIST,OUTPUT)
+define equiv_run
 @rm -rf $(4) && mkdir -p $(4)/in
 @cp $(2)/reference.v $(2)/reference.v.boxes $(4)/in/ && cp $(3) $(4)/in/netlist.v && cp -r $(2)/stages $(4)/in/
 @{ echo "input_paths:"; \
