@@ -70,15 +70,15 @@ $(call PNR_RESULTS,$(1))/6_final.v: $(SYN_BUILD)/layout/$(1)/$(1).v $(SYN_CONFIG
 	$$(call pnr_run,$(1),$(SYN_BUILD)/pnr/$(1)) > $(SYN_BUILD)/pnr/$(1).log 2>&1 || \
 	  { rm -f $$@; tail -n 30 $(SYN_BUILD)/pnr/$(1).log; exit 1; }
 
-.PHONY: pnr-$(1) eqcheck-$(1)
+.PHONY: pnr-$(1) equiv-$(1)
 pnr-$(1): $(call PNR_RESULTS,$(1))/6_final.v
 	@echo "$(1) at the layout size:"
 	@cat $(call PNR_REPORTS,$(1))/signoff.txt
 	@! grep -q FAIL $(call PNR_REPORTS,$(1))/signoff.txt
 
-eqcheck-$(1): $(call PNR_RESULTS,$(1))/6_final.v
-	$$(call eqcheck_run,$(1),$(SYN_BUILD)/layout/$(1),$$<,$(SYN_BUILD)/eqcheck/$(1))
+equiv-$(1): $(call PNR_RESULTS,$(1))/6_final.v
+	$$(call equiv_run,$(1),$(SYN_BUILD)/layout/$(1),$$<,$(SYN_BUILD)/equiv/$(1))
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call pnr_build,$(unit))))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))

@@ -68,7 +68,7 @@ slow corner and 3.125 ns.
 | `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth-hv_stage` |
 | `hv_encoder` at full size | 91,045 cells, slack +96 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make eqcheck-UNIT` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
 | layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
