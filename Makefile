@@ -47,7 +47,6 @@ PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window 
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 
-# The shipped builds join once hv_fec_top is in rtl/hv_fec.f
 BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
 
 ALL_BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
