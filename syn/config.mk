@@ -29,6 +29,12 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON = 0.2
 
+# The ingress's five register files stand in two columns, three high, at the sides of the core
+ifeq ($(DESIGN_NAME),hv_llr_ingress)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
+export CORE_ASPECT_RATIO = 1.6
+endif
+
 # Hooks
 export POST_FLOORPLAN_TCL = $(SYN_DIR)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
