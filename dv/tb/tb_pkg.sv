@@ -1,4 +1,4 @@
-// Classes of the top-level testbench
+// Constants, types and model imports of the top-level testbench
 package tb_pkg;
   import hv_pkg::*;
 
@@ -275,21 +275,5 @@ package tb_pkg;
 
   // Failed testbench assertions in tb_top
   int assertion_failures = 0;
-
-  `include "tb_random.svh"
-  `include "tb_stall.svh"
-  `include "tb_shared.svh"
-  `include "tb_job.svh"
-  `include "tb_dec_job.svh"
-  `include "tb_enc_job.svh"
-  `include "tb_apb_driver.svh"
-  `include "tb_desc_driver.svh"
-  `include "tb_llr_driver.svh"
-  `include "tb_info_driver.svh"
-  `include "tb_scoreboard.svh"
-  `include "tb_dec_monitor.svh"
-  `include "tb_enc_monitor.svh"
-  `include "tb_env.svh"
-  `include "tb_tests.svh"
 
 endpackage

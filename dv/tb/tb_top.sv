@@ -3,6 +3,10 @@ module tb_top;
   import hv_pkg::*;
   import tb_pkg::*;
 
+  // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
+  // elaborates every package again for each stage block, and refuses timing controls there.
+  `include "tb_classes.svh"
+
   logic clk;
 
   tb_fec_if bus (.clk(clk));
