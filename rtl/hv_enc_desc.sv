@@ -25,21 +25,9 @@ module hv_enc_desc
     input  logic        record_pop
 );
 
-  localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned QUEUE_COUNT_W = $clog2(DESC_FIFO_DEPTH + 1);
-  // Queued descriptors plus the one being looked up
-  localparam int unsigned STAMP_COUNT_W = $clog2(DESC_FIFO_DEPTH + 2);
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned CAPACITY_W = BITS_W + 1;
-
-  typedef struct packed {
-    logic [BANK_W-1:0] stamp;
-    logic [SHORTEN_W-1:0] shorten;
-    logic [FRAME_LEN_W-1:0] length;
-    logic [PROFILE_W-1:0] profile;
-    logic [TAG_W-1:0] tag;
-  } queued_t;
 
   function automatic logic [INFO_W-1:0] information_bits(ksel_e ksel);
     case (ksel)
@@ -51,59 +39,27 @@ module hv_enc_desc
   endfunction
 
   // Descriptor queue
-  descriptor_t incoming;
-  logic unused_reserved;
-  queued_t queue_in;
-  queued_t queue_head;
-  logic desc_accept;
+  stamped_descriptor_t queue_head;
+  logic queue_valid;
   logic queue_pop;
-  logic unused_queue_full;
-  logic queue_empty;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic [QUEUE_COUNT_W-1:0] queue_count_next;
-  logic desc_ready_q;
+  logic lookup_valid_q;
+  stamped_descriptor_t lookup_q;
 
-  assign incoming = desc_tdata;
-  assign unused_reserved = ^incoming.reserved;
-  assign desc_accept = desc_tvalid && desc_tready;
-
-  always_comb begin
-    queue_in.stamp = bank.active;
-    queue_in.shorten = incoming.shorten;
-    queue_in.length = incoming.length;
-    queue_in.profile = incoming.profile;
-    queue_in.tag = incoming.tag;
-  end
-
-  hv_fifo #(
-      .WIDTH($bits(queued_t)),
-      .DEPTH(DESC_FIFO_DEPTH)
-  ) descriptor_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (desc_accept),
-      .push_data(queue_in),
-      .pop      (queue_pop),
-      .pop_data (queue_head),
-      .full     (unused_queue_full),
-      .empty    (queue_empty),
-      .count    (queue_count)
+  hv_desc_queue desc_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .desc_tvalid (desc_tvalid),
+      .desc_tready (desc_tready),
+      .desc_tdata  (desc_tdata),
+      .bank        (bank),
+      .head_valid  (queue_valid),
+      .head        (queue_head),
+      .pop         (queue_pop),
+      .copied      (lookup_valid_q),
+      .copied_stamp(lookup_q.stamp)
   );
 
-  assign queue_count_next = queue_count + QUEUE_COUNT_W'(desc_accept) - QUEUE_COUNT_W'(queue_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_ready_q <= 1'b1;
-    end else begin
-      desc_ready_q <= queue_count_next < QUEUE_COUNT_W'(DESC_FIFO_DEPTH);
-    end
-  end
-
-  assign desc_tready = desc_ready_q && rst_n;
-
   // Record queue credits
-  logic lookup_valid_q;
   logic measure_valid_q;
   logic check_valid_q;
   logic [RECORD_COUNT_W-1:0] record_count;
@@ -111,10 +67,9 @@ module hv_enc_desc
 
   assign committed = (RECORD_COUNT_W + 1)'(record_count) + (RECORD_COUNT_W + 1)'(lookup_valid_q)
       + (RECORD_COUNT_W + 1)'(measure_valid_q) + (RECORD_COUNT_W + 1)'(check_valid_q);
-  assign queue_pop = !queue_empty && committed < (RECORD_COUNT_W + 1)'(RECORD_DEPTH);
+  assign queue_pop = queue_valid && committed < (RECORD_COUNT_W + 1)'(RECORD_DEPTH);
 
   // Lookup
-  queued_t lookup_q;
   logic unused_lookup_profile;
 
   assign unused_lookup_profile = ^lookup_q.profile;
@@ -256,32 +211,5 @@ module hv_enc_desc
   );
 
   assign record_valid = !record_empty;
-
-  // Stamps still in use: queued, or popped and not yet copied
-  logic [BANKS-1:0][STAMP_COUNT_W-1:0] stamp_count_q;
-  logic [BANKS-1:0][STAMP_COUNT_W-1:0] stamp_count_next;
-  logic [BANKS-1:0] in_use_q;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      stamp_count_next[b] = stamp_count_q[b]
-          + STAMP_COUNT_W'(desc_accept && bank.active == BANK_W'(b))
-          - STAMP_COUNT_W'(lookup_valid_q && lookup_q.stamp == BANK_W'(b));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stamp_count_q <= '0;
-      in_use_q <= '0;
-    end else begin
-      stamp_count_q <= stamp_count_next;
-      for (int b = 0; b < BANKS; b++) begin
-        in_use_q[b] <= stamp_count_next[b] != '0;
-      end
-    end
-  end
-
-  assign bank.in_use = in_use_q;
 
 endmodule

@@ -23,6 +23,7 @@ rtl/hv_stage_chain.sv
 rtl/hv_commit.sv
 rtl/hv_profile_store.sv
 rtl/hv_regs.sv
+rtl/hv_desc_queue.sv
 rtl/hv_desc_prep.sv
 rtl/hv_frame_sched.sv
 rtl/hv_llr_ingress.sv

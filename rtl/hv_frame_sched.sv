@@ -24,19 +24,8 @@ module hv_frame_sched
 );
 
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned QUEUE_COUNT_W = $clog2(DESC_FIFO_DEPTH + 1);
-  // Queued descriptors plus the one being copied
-  localparam int unsigned STAMP_COUNT_W = $clog2(DESC_FIFO_DEPTH + 2);
   localparam int unsigned RECORD_DEPTH = 2;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-
-  typedef struct packed {
-    logic [BANK_W-1:0] stamp;
-    logic [SHORTEN_W-1:0] shorten;
-    logic [FRAME_LEN_W-1:0] length;
-    logic [PROFILE_W-1:0] profile;
-    logic [TAG_W-1:0] tag;
-  } queued_t;
 
   typedef struct packed {
     frame_record_t record;
@@ -45,63 +34,28 @@ module hv_frame_sched
   } prepared_t;
 
   // Descriptor queue
-  descriptor_t incoming;
-  logic unused_reserved;
-  queued_t queue_in;
-  queued_t queue_head;
-  logic desc_accept;
+  stamped_descriptor_t queue_head;
+  logic queue_valid;
   logic queue_pop;
-  logic unused_queue_full;
-  logic queue_empty;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic [QUEUE_COUNT_W-1:0] queue_count_next;
-  logic desc_ready_q;
+  logic copied;
+  logic [BANK_W-1:0] copied_stamp;
 
-  assign incoming = desc_tdata;
-  assign unused_reserved = ^incoming.reserved;
-  assign desc_accept = desc_tvalid && desc_tready;
-
-  always_comb begin
-    queue_in = '0;
-    queue_in.stamp = bank.active;
-    queue_in.shorten = incoming.shorten;
-    queue_in.length = incoming.length;
-    queue_in.profile = incoming.profile;
-    queue_in.tag = incoming.tag;
-  end
-
-  hv_fifo #(
-      .WIDTH($bits(queued_t)),
-      .DEPTH(DESC_FIFO_DEPTH)
-  ) descriptor_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (desc_accept),
-      .push_data(queue_in),
-      .pop      (queue_pop),
-      .pop_data (queue_head),
-      .full     (unused_queue_full),
-      .empty    (queue_empty),
-      .count    (queue_count)
+  hv_desc_queue desc_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .desc_tvalid (desc_tvalid),
+      .desc_tready (desc_tready),
+      .desc_tdata  (desc_tdata),
+      .bank        (bank),
+      .head_valid  (queue_valid),
+      .head        (queue_head),
+      .pop         (queue_pop),
+      .copied      (copied),
+      .copied_stamp(copied_stamp)
   );
-
-  assign queue_count_next = queue_count + QUEUE_COUNT_W'(desc_accept) - QUEUE_COUNT_W'(queue_pop);
-
-  // tready is our own register, masked during reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc_ready_q <= 1'b1;
-    end else begin
-      desc_ready_q <= queue_count_next < QUEUE_COUNT_W'(DESC_FIFO_DEPTH);
-    end
-  end
-
-  assign desc_tready = desc_ready_q && rst_n;
 
   // Record preparation
   descriptor_t prep_descriptor;
-  logic copied;
-  logic [BANK_W-1:0] copied_stamp;
   logic record_push;
   logic record_full;
   logic record_empty;
@@ -123,7 +77,7 @@ module hv_frame_sched
   ) prep (
       .clk               (clk),
       .rst_n             (rst_n),
-      .descriptor_valid  (!queue_empty),
+      .descriptor_valid  (queue_valid),
       .descriptor        (prep_descriptor),
       .descriptor_stamp  (queue_head.stamp),
       .descriptor_pop    (queue_pop),
@@ -151,33 +105,6 @@ module hv_frame_sched
       .empty    (record_empty),
       .count    (unused_record_count)
   );
-
-  // Stamps still in use: queued, or popped and not yet copied
-  logic [BANKS-1:0][STAMP_COUNT_W-1:0] stamp_count_q;
-  logic [BANKS-1:0][STAMP_COUNT_W-1:0] stamp_count_next;
-  logic [BANKS-1:0] in_use_q;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      stamp_count_next[b] = stamp_count_q[b]
-          + STAMP_COUNT_W'(desc_accept && bank.active == BANK_W'(b))
-          - STAMP_COUNT_W'(copied && copied_stamp == BANK_W'(b));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stamp_count_q <= '0;
-      in_use_q <= '0;
-    end else begin
-      stamp_count_q <= stamp_count_next;
-      for (int b = 0; b < BANKS; b++) begin
-        in_use_q[b] <= stamp_count_next[b] != '0;
-      end
-    end
-  end
-
-  assign bank.in_use = in_use_q;
 
   // Slot commands, registered
   logic advance_q;

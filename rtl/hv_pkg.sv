@@ -111,6 +111,15 @@ package hv_pkg;
     logic [TAG_W-1:0] tag;
   } descriptor_t;
 
+  // Queued descriptor with the bank that was active when it was accepted
+  typedef struct packed {
+    logic [$clog2(BANKS)-1:0] stamp;
+    logic [SHORTEN_W-1:0] shorten;
+    logic [FRAME_LEN_W-1:0] length;
+    logic [PROFILE_W-1:0] profile;
+    logic [TAG_W-1:0] tag;
+  } stamped_descriptor_t;
+
   // Frame record, built from the stamped bank before launch
   typedef struct packed {
     logic error;

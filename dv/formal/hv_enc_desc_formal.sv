@@ -20,14 +20,6 @@ module hv_enc_desc_formal
 
   localparam int unsigned OPEN_W = 5;
 
-  // Descriptor queue entry of hv_enc_desc
-  typedef struct packed {
-    logic [BANK_W-1:0] stamp;
-    logic [SHORTEN_W-1:0] shorten;
-    logic [FRAME_LEN_W-1:0] length;
-    logic [PROFILE_W-1:0] profile;
-    logic [TAG_W-1:0] tag;
-  } queued_t;
   // Record queue depth of hv_enc_desc
   localparam int unsigned RECORD_DEPTH = 4;
 
@@ -164,10 +156,10 @@ module hv_enc_desc_formal
     queued_stamps = '0;
     for (int unsigned entry = 0; entry < DESC_FIFO_DEPTH; entry++) begin
       logic [QUEUE_POINTER_W-1:0] address;
-      queued_t entry_word;
-      address = dut.descriptor_queue.read_pointer + QUEUE_POINTER_W'(entry);
-      if (entry < 32'(dut.queue_count)) begin
-        entry_word = dut.descriptor_queue.g_flops.storage[address];
+      stamped_descriptor_t entry_word;
+      address = dut.desc_queue.descriptor_queue.read_pointer + QUEUE_POINTER_W'(entry);
+      if (entry < 32'(dut.desc_queue.queue_count)) begin
+        entry_word = dut.desc_queue.descriptor_queue.g_flops.storage[address];
         for (int b = 0; b < BANKS; b++) begin
           if (entry_word.stamp == BANK_W'(b)) queued_stamps[b] = queued_stamps[b] + 1'b1;
         end
@@ -183,23 +175,25 @@ module hv_enc_desc_formal
   always_comb begin
     if (rst_n) begin
       queue_pointers :
-      assert (dut.descriptor_queue.write_pointer - dut.descriptor_queue.read_pointer
-          == QUEUE_POINTER_W'(dut.queue_count));
-      queue_count_in_range : assert (32'(dut.queue_count) <= DESC_FIFO_DEPTH);
+      assert (dut.desc_queue.descriptor_queue.write_pointer - dut.desc_queue.descriptor_queue.read_pointer
+          == QUEUE_POINTER_W'(dut.desc_queue.queue_count));
+      queue_count_in_range : assert (32'(dut.desc_queue.queue_count) <= DESC_FIFO_DEPTH);
       record_count_in_range : assert (32'(dut.record_count) <= RECORD_DEPTH);
-      queue_ready : assert (dut.desc_ready_q == (32'(dut.queue_count) < DESC_FIFO_DEPTH));
+      queue_ready :
+      assert (dut.desc_queue.desc_ready_q == (32'(dut.desc_queue.queue_count) < DESC_FIFO_DEPTH));
       record_pointers :
       assert (dut.record_queue.write_pointer - dut.record_queue.read_pointer
           == RECORD_POINTER_W'(dut.record_count));
       records_committed : assert (32'(dut.committed) <= RECORD_DEPTH);
-      stamps_counted : assert (dut.stamp_count_q == queued_stamps);
+      stamps_counted : assert (dut.desc_queue.stamp_count_q == queued_stamps);
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_in_use
     always_comb begin
       if (rst_n) begin
-        in_use_counted : assert (dut.in_use_q[b] == (dut.stamp_count_q[b] != '0));
+        in_use_counted :
+        assert (dut.desc_queue.in_use_q[b] == (dut.desc_queue.stamp_count_q[b] != '0));
       end
     end
   end
@@ -226,14 +220,14 @@ module hv_enc_desc_formal
   assign checked = records + OPEN_W'(dut.check_valid_q);
   assign measured = checked + OPEN_W'(dut.measure_valid_q);
   assign looked_up = measured + OPEN_W'(dut.lookup_valid_q);
-  assign queued = looked_up + OPEN_W'(dut.queue_count);
+  assign queued = looked_up + OPEN_W'(dut.desc_queue.queue_count);
 
   always_comb begin
     enc_record_t record_entry;
-    queued_t queue_entry;
+    stamped_descriptor_t queue_entry;
     record_entry = dut.record_queue.g_flops.storage[dut.record_queue.read_pointer
           + RECORD_POINTER_W'(ahead_q)];
-    queue_entry = dut.descriptor_queue.g_flops.storage[dut.descriptor_queue.read_pointer
+    queue_entry = dut.desc_queue.descriptor_queue.g_flops.storage[dut.desc_queue.descriptor_queue.read_pointer
           + QUEUE_POINTER_W'(ahead_q - looked_up)];
     located = 1'b1;
     located_has_stamp = 1'b0;
@@ -270,7 +264,8 @@ module hv_enc_desc_formal
   always_comb begin
     if (rst_n) begin
       records_counted : assert (open_q == queued);
-      unread_counted : assert (unread_q == OPEN_W'(dut.queue_count) + OPEN_W'(dut.lookup_valid_q));
+      unread_counted :
+      assert (unread_q == OPEN_W'(dut.desc_queue.queue_count) + OPEN_W'(dut.lookup_valid_q));
       measure_length_checked :
       assert (!dut.measure_valid_q || dut.measure_length_ok_q == length_in_range(
           dut.measure_length_q
@@ -302,7 +297,7 @@ module hv_enc_desc_formal
 
   always_comb begin
     if (rst_n) begin
-      descriptor_queue_no_overflow : assert (!accept || !dut.unused_queue_full);
+      descriptor_queue_no_overflow : assert (!accept || !dut.desc_queue.unused_queue_full);
       record_queue_no_overflow : assert (!dut.check_valid_q || !dut.unused_record_full);
     end
   end

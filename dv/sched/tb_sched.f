@@ -5,6 +5,7 @@ rtl/hv_flow_if.sv
 rtl/hv_slot_if.sv
 rtl/hv_channel_if.sv
 rtl/hv_ingress_if.sv
+rtl/hv_desc_queue.sv
 rtl/hv_desc_prep.sv
 rtl/hv_frame_sched.sv
 rtl/hv_llr_ingress.sv

@@ -16,7 +16,7 @@ bind hv_encoder hv_encoder_checker encoder_checker (
     .table_response_valid(profiles.response_valid),
     .lookup_valid        (desc.lookup_valid_q),
     .in_use              (bank.in_use),
-    .stamp_count         (desc.stamp_count_q),
+    .stamp_count         (desc.desc_queue.stamp_count_q),
     .slot_valid          (slot_valid),
     .slot_ready          (slot_ready),
     .slot_last           (slot_last),

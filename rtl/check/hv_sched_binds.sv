@@ -20,8 +20,8 @@ bind hv_frame_sched hv_frame_sched_checker frame_sched_checker (
     .discarding          (walk_q == WALK_DISCARDING),
     .table_request       (profile_table.request),
     .table_response_valid(profile_table.response_valid),
-    .in_use              (in_use_q),
-    .stamp_count         (stamp_count_q)
+    .in_use              (desc_queue.in_use_q),
+    .stamp_count         (desc_queue.stamp_count_q)
 );
 
 bind hv_llr_ingress hv_llr_ingress_checker #(
