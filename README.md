@@ -65,11 +65,11 @@ slow corner and 3.125 ns.
 | decoder latency, LLR stream continuous within frames, output ready | 976 cycles on every frame checked, equal to the formula | `make test-tb_latency` |
 | encoder throughput | one slot per cycle, back to back | `make test-enc` |
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
-| `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth-hv_stage` |
+| `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth` |
+| top at full size, stages apart | 260,220 cells, 44,978 um2, slack +154 ps (inside it the encoder +221 ps) | `make synth` |
 | `hv_encoder` at full size | 91,045 cells, slack +96 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
-| layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
 
@@ -81,8 +81,7 @@ layout run. The full size goes through `make synth` only.
 ## Not yet done
 
 - Line and branch coverage has no target yet.
-- `make pnr` fails on `hv_llr_ingress`, whose macros do not route clean.
-  The gate-level test and the start-from-X check are not run yet. The
+- The gate-level test and the start-from-X check are not run yet. The
   full-size design is synthesized with the stage built once and the top
   around it (`make synth`); see `syn/README.rst`.
 - The mutant run is not part of CI while one mutant survives.
