@@ -82,7 +82,7 @@ class tb_env;
     return usable.size() > 0;
   endfunction
 
-  task start();
+  task start(int unsigned reset_length = 8);
     shared.hold = 1'b1;
     bus.rst_n <= 1'b0;
     bus.psel <= 1'b0;
@@ -105,7 +105,7 @@ class tb_env;
       watchdog();
       loopback_run();
     join_none
-    reset(8, 1'b0);
+    reset(reset_length, 1'b0);
   endtask
 
   task cycles(int unsigned count);

@@ -6,6 +6,7 @@ class tb_tests;
   string name;
   int frames;
   int longest;
+  int reset_cycles;
   protected bit stop_generators;
 
   function new(virtual tb_fec_if bus);
@@ -21,6 +22,7 @@ class tb_tests;
     if (!$value$plusargs("profiles=%s", profiles)) profiles = "";
     if (!$value$plusargs("frames=%d", frames)) frames = 0;
     if (!$value$plusargs("longest=%d", longest)) longest = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
     $display("test %s, seed %0d", name, seed);
 
     env = new(bus, seed);
@@ -30,7 +32,7 @@ class tb_tests;
       env.report();
       return;
     end
-    env.start();
+    env.start(reset_cycles);
 
     case (name)
       "registers": test_registers();
@@ -43,6 +45,8 @@ class tb_tests;
       "latency": latency_rounds(tb_scoreboard::LATENCY_CONTINUOUS);
       "latency_gaps": latency_rounds(tb_scoreboard::LATENCY_GAPS);
       "throughput": test_throughput();
+      "gate": test_gate();
+      "xstart": test_xstart();
       default: begin
         env.shared.error($sformatf("unknown test '%s'", name));
         env.report();
@@ -757,6 +761,108 @@ class tb_tests;
 
     $display("%s     N      B  latency  stalls  pass", pad("profile", 16));
     foreach (env.board.latency_rows[n]) $display("%s", env.board.latency_rows[n]);
+  endtask
+
+  // Short frames of two profiles
+
+  // Each round sends a noiseless and a noisy decoder frame and a coded frame of one profile, then
+  // the same of the other, so that the decoder holds frames of both profiles at once. Between
+  // rounds the two table entries swap their images by a commit.
+  task test_gate();
+    int entries[PROFILES];
+    int chosen[2];
+    int length;
+    int shorten;
+    int rounds = frames == 0 ? 2 : frames;
+    if (env.usable.size() < 2) begin
+      env.shared.error("the gate test needs two usable profile images");
+      return;
+    end
+    foreach (entries[p]) entries[p] = -1;
+    chosen[0] = random.below(PROFILES);
+    chosen[1] = (chosen[0] + random.between(1, PROFILES - 1)) % PROFILES;
+    entries[chosen[0]] = env.usable[0];
+    entries[chosen[1]] = env.usable[1];
+    env.load_bank(entries);
+    env.commit();
+    all_stalls(10, 4);
+
+    for (int round = 0; round < rounds; round++) begin
+      if (round > 0) begin
+        entries[chosen[0]] = env.usable[round%2];
+        entries[chosen[1]] = env.usable[1-round%2];
+        env.load_bank(entries);
+        env.commit();
+      end
+      foreach (chosen[k]) begin
+        $display("cycle %0d: frames of profile %0d (%s)", bus.cycle, chosen[k], env.image_name(
+                 env.shared.active_bank, chosen[k]));
+        env.frame_size(chosen[k], SIZE_BEATS, length, shorten);
+        env.submit_dec(env.make_dec(chosen[k], length, shorten, CHANNEL_NOISELESS));
+        env.frame_size(chosen[k], SIZE_BEATS, length, shorten);
+        env.submit_dec(env.make_dec(chosen[k], length, shorten, CHANNEL_AWGN, 3.0));
+        env.frame_size(chosen[k], SIZE_BEATS, length, shorten);
+        env.submit_enc(env.make_enc(chosen[k], length, shorten, SHAPE_NORMAL, 0));
+      end
+    end
+    env.drain();
+    $display("cycle %0d: every frame seen", bus.cycle);
+  endtask
+
+  // Control outputs after the first reset
+
+  // Every tvalid, tready and tlast output, pready, pslverr and irq must be 0 or 1 in each cycle
+  // from the release of the first reset on, with the block started from unknown values
+  task test_xstart();
+    int count = frames == 0 ? 64 : frames;
+    int unknown = 0;
+    logic [10:0] controls;
+    logic [10:0] unknown_bits;
+    logic [10:0] shown_bits = '0;
+    for (int n = 0; n < count; n++) begin
+      controls = {
+        bus.dec_desc_tready,
+        bus.llr_tready,
+        bus.dec_out_tvalid,
+        bus.dec_out_tlast,
+        bus.enc_desc_tready,
+        bus.enc_in_tready,
+        bus.enc_out_tvalid,
+        bus.enc_out_tlast,
+        bus.pready,
+        bus.pslverr,
+        bus.irq
+      };
+      for (int b = 0; b < $bits(controls); b++) unknown_bits[b] = $isunknown(controls[b]);
+      if (unknown_bits != '0) unknown++;
+
+      // Shown whenever the set of unknown outputs changes
+      if (unknown_bits != shown_bits)
+        $display(
+            "cycle %0d after reset: dec_desc_tready %b, llr_tready %b, dec_out_tvalid %b, dec_out_tlast %b, enc_desc_tready %b, enc_in_tready %b, enc_out_tvalid %b, enc_out_tlast %b, pready %b, pslverr %b, irq %b",
+            n,
+            controls[10],
+            controls[9],
+            controls[8],
+            controls[7],
+            controls[6],
+            controls[5],
+            controls[4],
+            controls[3],
+            controls[2],
+            controls[1],
+            controls[0]
+        );
+      shown_bits = unknown_bits;
+      env.cycles(1);
+    end
+    if (unknown > 0)
+      env.shared.error(
+          $sformatf("a control output is unknown in %0d of %0d cycles after reset", unknown, count
+          ));
+    else $display("control outputs known in each of %0d cycles after reset", count);
+    env.check_register(ADDR_ID, ID_VALUE, "ID");
+    env.check_register(ADDR_STATUS, '0, "STATUS");
   endtask
 
   // Input utilization with back-to-back 256-slot frames of random profiles

@@ -51,7 +51,13 @@ module tb_top;
       .enc_out_tuser(bus.enc_out_tuser)
   );
 
+  // The synthesized netlist has no net of that name, and the latency checks that use it are off in
+  // the tests run on it
+`ifdef HV_NETLIST
+  assign bus.advance = 1'b1;
+`else
   assign bus.advance = dut.advance;
+`endif
 
   initial begin
     clk = 1'b0;
