@@ -85,3 +85,8 @@ define equiv_run
 cd $(4) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || { tail -n 20 eqcheck.log; exit 1; }
 @grep -h 'Verdict' $(4)/eqcheck.log | sed 's/.*Verdict: //' | cut -c1-60
 endef
+
+# A synthesized netlist in the simulator: four-state from unknown values, with the cell models'
+# specify blocks and timing checks off
+# $(call netlist_sim_run,SOURCES,TOP,SEED)
+netlist_sim_run = $(SIM) sim -nospecify $(1) --top $(2) --seed $(3) --threads $(JOBS)
