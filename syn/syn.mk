@@ -50,6 +50,7 @@ $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout
 # box here, synthesized once by synth-hv_stage, and counts twelve times.
 SYN_KEPT := hv_regs hv_frame_sched hv_llr_ingress hv_syndrome hv_egress hv_encoder
 $(eval $(call syn_build,full,$(SYN_TOP),$(SYN_KEPT),,hv_stage))
+$(eval $(call syn_build,layout,$(SYN_TOP),$(SYN_KEPT),synth-layout-$(SYN_TOP),hv_stage))
 
 synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
 	@echo "$(SYN_TOP) at the full size, stages apart:"
@@ -82,3 +83,38 @@ endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call pnr_build,$(unit))))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+
+# Gate-level simulation of the layout build. The top's netlist leaves the stages out, and every
+# stage instance takes the one stage netlist of synth-layout-hv_stage.
+GATE_BUILD := $(SYN_BUILD)/gate
+GATE_NETLISTS := $(SYN_BUILD)/layout/$(SYN_TOP)/$(SYN_TOP).v $(SYN_BUILD)/layout/hv_stage/hv_stage.v
+GATE_CELLS := $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(ASAP7)/verilog/stdcell/empty.v
+GATE_PROFILES := $(GATE_BUILD)/profiles.txt
+GATE_TB = +incdir+dv/tb $(TB_SV) $(TB_DPI)
+GATE_RTL = $(MACRO_MODELS) -f $(layout.files) -f $(CHECK_LIST) $(GATE_TB)
+GATE_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) rtl/hv_pkg.sv $(GATE_CELLS) \
+  $(GATE_NETLISTS) $(GATE_TB)
+
+# Plusargs of each test
+GATE_SEED := 31
+GATE_ARGS_test := +test=gate +seed=$(GATE_SEED) +frames=2
+GATE_ARGS_xstart := +test=xstart +seed=$(GATE_SEED) +reset_cycles=1 +frames=200
+
+$(GATE_PROFILES): $(TB_PROFILE_DIR)/manifest.tsv $(wildcard $(TB_PROFILE_DIR)/*.hex)
+	@mkdir -p $(@D)
+	awk -F'\t' -v dir=$(TB_PROFILE_DIR) '$$2 == "layout" { print dir "/" $$1 ".hex" }' $< > $@
+	@test -s $@ || { echo "no layout-build profile in $<"; rm -f $@; exit 1; }
+
+.PHONY: gate gate-test-rtl gate-test-netlist gate-xstart-rtl gate-xstart-netlist
+gate-test-rtl gate-xstart-rtl: gate-%-rtl: $(GATE_PROFILES)
+	$(call expect_pass,timeout 3600 $(call sim_run,$(GATE_RTL),tb_top,$(GATE_SEED)) \
+	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-rtl.log)
+	@echo PASS
+
+gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_NETLISTS)
+	$(call expect_pass,timeout 3600 $(call netlist_sim_run,$(GATE_NETLIST),tb_top,$(GATE_SEED)) \
+	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-netlist.log)
+	@echo PASS
+
+gate: gate-test-rtl gate-test-netlist gate-xstart-netlist
