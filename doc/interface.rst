@@ -456,6 +456,9 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in the
 cycle in which it is first sampled low, every tready and tvalid output of the
 block is low, ``pready`` and ``irq`` are low, and no port accepts a transfer.
+The ``dec_out_tlast`` and ``enc_out_tlast`` outputs are low whenever their
+tvalid is low, so every control output is known from the first cycle after
+reset even in a simulation that starts from unknown values.
 Reset drops every frame in flight and every queued descriptor, empties all
 buffers, clears the counters and interrupt status, makes bank 0 active and
 disables every profile. From the first cycle in which ``rst_n`` is high the

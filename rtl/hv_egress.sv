@@ -323,10 +323,11 @@ module hv_egress
       .count    (output_count)
   );
 
-  // Low from the first cycle that reset is sampled low, before the FIFO count clears
+  // Low from the first cycle that reset is sampled low, before the FIFO count clears. The FIFO data
+  // is not reset, so tlast is masked to stay known while no beat is offered.
   assign dec_out_tvalid = rst_n && !output_empty;
   assign dec_out_tdata  = output_beat.data;
-  assign dec_out_tlast  = output_beat.last;
+  assign dec_out_tlast  = dec_out_tvalid && output_beat.last;
   assign dec_out_tuser  = output_beat.user;
 
   // Credit

@@ -130,8 +130,9 @@ module hv_encoder
       .out_data (out_slot)
   );
 
+  // The buffer's data is not reset, so tlast is masked to stay known while no slot is offered
   assign enc_out_tdata = out_slot.symbols;
-  assign enc_out_tlast = out_slot.last;
+  assign enc_out_tlast = enc_out_tvalid && out_slot.last;
   assign enc_out_tuser = out_slot.tag;
 
   // Events

@@ -72,7 +72,7 @@ slow corner and 3.125 ns.
 | layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
-| start from X in the simulator, control outputs after reset | fails: `dec_out_tlast` and `enc_out_tlast` stay unknown while their tvalid is low | `make gate-xstart-netlist` |
+| start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
 | mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
@@ -86,7 +86,5 @@ layout run. The full size goes through `make synth` only.
 - `make pnr` fails on `hv_llr_ingress`, whose macros do not route clean.
   The full-size design is synthesized with the stage built once and the top
   around it (`make synth`); see `syn/README.rst`.
-- `make gate` fails at the start from X, because the tlast outputs of both
-  output streams come from storage that is not reset.
 - The mutant run is not part of CI while one mutant survives.
 - Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
