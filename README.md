@@ -66,7 +66,7 @@ slow corner and 3.125 ns.
 | encoder throughput | one slot per cycle, back to back | `make test-enc` |
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
 | `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth` |
-| top at full size, stages apart | 260,220 cells, 44,978 um2, slack +154 ps (inside it the encoder +221 ps) | `make synth` |
+| top at full size, stages apart | 260,006 cells, 44,970 um2, slack +140 ps (inside it the encoder gearbox path -59 ps with an ideal clock before buffering, see `dv/known_issues.txt`) | `make synth` |
 | `hv_encoder` at full size | 91,080 cells, slack +183 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
