@@ -69,7 +69,7 @@ slow corner and 3.125 ns.
 | top at full size, stages apart | 260,006 cells, 44,970 um2, slack +140 ps (inside it the encoder gearbox path -59 ps with an ideal clock before buffering, see `dv/known_issues.txt`) | `make synth` |
 | `hv_encoder` at full size | 91,080 cells, slack +183 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), routed netlist proved equal to its RTL (`hv_egress` and `hv_encoder` before their tlast masking) | `make pnr-UNIT`, `make equiv-UNIT` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
