@@ -582,6 +582,9 @@ int tb_dec_finish(int id) {
   job->status.tag = desc.tag;
   job->status.tlast_early = (job->flags & kFlagEarly) != 0;
   job->status.tlast_missing = (job->flags & kFlagMissing) != 0;
+
+  // A second call after the LLRs were changed must not keep the first call's flags
+  job->flags &= ~(kFlagUncorrectable | kFlagExact);
   job->flags |= kFlagValid;
   if (job->status.uncorrectable) job->flags |= kFlagUncorrectable;
   if (job->source_known && job->noiseless && !(job->flags & (kFlagEarly | kFlagMissing))) job->flags |= kFlagExact;
