@@ -367,7 +367,8 @@ offset   name             type  reset       fields
 =======  ===============  ====  ==========  =================================================
 
 BUILD reads 0x0F7C3F90 in the full build with every option (Z = 144,
-MAX_MEMORY = 63, twelve stages) and 0x0B7C1F30 in the layout build. Counters
+MAX_MEMORY = 63, twelve stages) and 0x0B7C1F30 in the layout build. With every
+option left out it reads 0x0F0C3F90, or 0x0B0C1F30 at the layout size. Counters
 are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
 CLEAR_COUNTERS is not counted.
 
@@ -490,9 +491,12 @@ ahead of the tlast beat, L minus the number of cycles between the two events in
 which ``advance`` was low equals the formula. The one exception is a slot N - 1
 accepted into an empty input buffer after a gap inside its frame: the decoder
 then idles for one cycle that does not delay the slot, and the difference is
-the formula minus one. For frames with B > 128 the first beat is valid L + 1
-cycles after slot 0 is accepted, under the same conditions and with the
-descriptor accepted at least 20 cycles before slot 0.
+the formula minus one. For frames with B > 128 the first beat is valid
+L + floor(127/k_slot) cycles after slot 0 is accepted, under the same
+conditions and with the descriptor accepted at least 20 cycles before slot 0.
+The beat is complete with the slot that holds its bit 127. That is slot 1
+for every profile of the full build (L + 1), and slots 5, 3 and 3 for K = 6,
+12 and 24 in the layout build.
 
 With descriptors queued ahead, frames back to back and the output always
 ready, the decoder accepts an LLR slot in at least 98% of cycles. The encoder
@@ -520,6 +524,34 @@ STATS_EN       1         1         statistics counters present
 SHORTENING_EN  1         1         shortening supported
 =============  ========  ========  ==============================================
 
-The options are parameters of ``hv_fec_top``. Without the encoder its ports
-are tied off (tready and tvalid low). Without statistics counters the
-counter registers are unmapped and CORRECTED counting is removed.
+The options are parameters of ``hv_fec_top``, and each can be left out on its
+own. The options-off build is the full build with all three left out. Leaving
+out an option changes only what the following table lists.
+
+=============  ===============================================================
+option absent  behavior at the ports and registers
+=============  ===============================================================
+encoder        ``enc_desc_tready``, ``enc_in_tready`` and ``enc_out_tvalid``
+               stay low, and ``enc_out_tdata``, ``enc_out_tlast`` and
+               ``enc_out_tuser`` stay zero, whatever the encoder inputs do. No
+               encoder transfer happens, so ENC_FRAMES, ENC_INVALID, ENC_EARLY
+               and ENC_MISSING stay zero and the interrupt sources
+               ENC_INVALID, ENC_EARLY and ENC_MISSING are never set. Their
+               IRQ_ENABLE bits can still be written and read. BUILD bit 20
+               reads 0.
+statistics     The eleven counters (0x020 to 0x048) are unmapped. An access
+               returns PSLVERR, a read returns zero and a write has no effect.
+               CTRL.CLEAR_COUNTERS can be written and does nothing. The frame
+               status on ``dec_out_tuser``, including SYNDROME_WEIGHT, and
+               every interrupt source are unchanged. BUILD bit 21 reads 0.
+shortening     A descriptor with S > 0 is invalid, even where S <= D*k_slot,
+               and is handled like any other invalid descriptor (see
+               `Errors`_). The decoder emits a one-beat error frame with
+               DESC_INVALID, the encoder discards the information up to the
+               next ``enc_in_tlast``, and both raise their interrupt. BUILD
+               bit 22 reads 0.
+=============  ===============================================================
+
+For example, in the options-off build a decoder descriptor with N = 100 and
+S = 1 gives a one-beat frame with DESC_INVALID and raises interrupt source 2,
+and there is no DEC_INVALID counter to count it.
