@@ -4,6 +4,7 @@ class tb_dec_job extends tb_job;
   int last_slot;
   int beats;
   int user_bits;
+  int info_bits;
   logic [DEC_USER_W-1:0] user;
   longint unsigned corrected_ones;
   longint unsigned corrected_zeros;

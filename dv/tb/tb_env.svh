@@ -32,6 +32,9 @@ class tb_env;
   // Register read in the first cycle after a reset
   tb_apb_request first_read;
 
+  // Encoder frames that a test made for a build without the encoder
+  int withheld_encoder_frames;
+
   function new(virtual tb_fec_if bus, longint unsigned seed);
     this.bus = bus;
     shared = new(bus);
@@ -64,6 +67,7 @@ class tb_env;
 `else
     tb_model_init(0);
 `endif
+    tb_model_shortening(int'(shared.has_shortening));
     count = tb_images_load(list_path);
     if (count <= 0) begin
       shared.error($sformatf("no profile images from %s", list_path));
@@ -97,14 +101,22 @@ class tb_env;
     fork
       apb.run();
       dec_desc.run();
-      enc_desc.run();
       llr.run();
-      info.run();
       dec_out.run();
-      enc_out.run();
       watchdog();
       loopback_run();
     join_none
+    if (shared.has_encoder) begin
+      fork
+        enc_desc.run();
+        info.run();
+        enc_out.run();
+      join_none
+    end else begin
+      fork
+        absent_encoder_run();
+      join_none
+    end
     reset(8, 1'b0);
   endtask
 
@@ -139,6 +151,22 @@ class tb_env;
     @(posedge bus.clk);
     bus.rst_n <= 1'b1;
     @(negedge bus.clk);
+  endtask
+
+  // Without the encoder, a descriptor and an information beat wait on its ports outside reset,
+  // and tb_top checks that they are never taken and that its outputs stay low
+  protected task absent_encoder_run();
+    forever begin
+      @(posedge bus.clk);
+      if (shared.hold) begin
+        bus.enc_desc_tdata <= DESC_W'(random.next());
+        bus.enc_in_tdata   <= BEAT_W'(random.next());
+        bus.enc_in_tlast   <= 1'(random.next());
+      end
+      bus.enc_desc_tvalid <= !shared.hold;
+      bus.enc_in_tvalid   <= !shared.hold;
+      bus.enc_out_tready  <= 1'(random.next());
+    end
   endtask
 
   // Every profile is disabled after reset, so both descriptors are invalid
@@ -243,6 +271,31 @@ class tb_env;
       check_register(table_address(bank, p, 0), tb_table_word(bank, p, 0), "table CFG word");
       check_register(table_address(bank, p, word), tb_table_word(bank, p, word), "table word");
     end
+  endtask
+
+  // BUILD of the block under test
+  function logic [APB_DATA_W-1:0] build_value();
+    logic [APB_DATA_W-1:0] value = BUILD_VALUE;
+    value[BUILD_ENCODER] = shared.has_encoder;
+    value[BUILD_STATISTICS] = shared.has_statistics;
+    value[BUILD_SHORTENING] = shared.has_shortening;
+    return value;
+  endfunction
+
+  // One counter, or its unmapped address in a build without statistics
+  task check_counter(int n, logic [APB_DATA_W-1:0] expected);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_ADDR_W-1:0] address;
+    address = APB_ADDR_W'(ADDR_COUNTERS + 4 * n);
+    if (shared.has_statistics) begin
+      check_register(address, expected, counter_name(n));
+      return;
+    end
+    read_register(address, data, 1'b1);
+    if (data !== '0)
+      shared.error(
+          $sformatf(
+          "%s (0x%03h) without statistics: read returned 0x%08h", counter_name(n), address, data));
   endtask
 
   // Commit
@@ -416,6 +469,7 @@ class tb_env;
     job.last_slot = tb_dec_last_slot(job.id);
     job.flags = tb_dec_flags(job.id);
     job.user_bits = tb_dec_user_bits(job.id);
+    job.info_bits = tb_dec_info_bits(job.id);
     job.corrected_ones = longint'(tb_dec_corrected(job.id, 0));
     job.corrected_zeros = longint'(tb_dec_corrected(job.id, 1));
     tb_dec_user(job.id, user);
@@ -446,6 +500,13 @@ class tb_env;
   endfunction
 
   function void submit_enc(tb_enc_job job);
+    if (!shared.has_encoder) begin
+      withheld_encoder_frames++;
+      job.sent = 1'b1;
+      job.checked = 1'b1;
+      job.release_model();
+      return;
+    end
     board.expect_enc(job);
     enc_desc.push(job);
     info.push(job);
@@ -503,6 +564,7 @@ class tb_env;
         shorten = random.chance(50) ? 0 : random.between(0, capacity - BEAT_W - 1);
       end
     endcase
+    if (!shared.has_shortening) shorten = 0;
   endfunction
 
   function size_e random_size();
@@ -540,6 +602,10 @@ class tb_env;
       default: begin
         length  = random.between(MIN_FRAME > memory + 1 ? MIN_FRAME : memory + 1, memory + 60);
         shorten = (length - memory) * info_bits + random.between(1, 1000);
+
+        // Without shortening even an S that fits is invalid
+        if (!shared.has_shortening && info_bits > 0 && random.chance(50))
+          shorten = random.between(1, (length - memory) * info_bits);
       end
     endcase
   endfunction
@@ -683,7 +749,7 @@ class tb_env;
     logic [APB_DATA_W-1:0] expected;
     for (int n = 0; n < COUNTERS; n++) begin
       expected = board.counters[n] > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : board.counters[n][31:0];
-      check_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * n), expected, counter_name(n));
+      check_counter(n, expected);
     end
     check_register(ADDR_IRQ_STATUS, APB_DATA_W'(board.irq_expected), "IRQ_STATUS");
     if (bus.irq !== |(board.irq_expected & irq_enable[IRQ_SOURCES-1:0]))
@@ -748,6 +814,10 @@ class tb_env;
       $display("latency: %0d frames with slot N-1 after a gap, first beats checked: %0d",
                board.latency_after_gap, board.first_beat_checked);
     end
+    if (withheld_encoder_frames > 0)
+      $display(
+          "encoder frames not sent to a build without the encoder: %0d", withheld_encoder_frames
+      );
     if (board.encoder_slots_timed > 0)
       $display("encoder timing: %0d slots checked", board.encoder_slots_timed);
     if (shared.errors == 0 && assertion_failures == 0) begin

@@ -260,6 +260,9 @@ void tb_model_init(int layout) {
 
 int tb_slot_symbols() { return build.symbols; }
 
+// Build without shortening, where a descriptor with S > 0 is invalid
+void tb_model_shortening(int enabled) { build.shortening = enabled; }
+
 // Reads a list of profile image paths, one a line; returns the number of images or -1
 int tb_images_load(const char *list_path) {
   std::ifstream list(list_path);
@@ -360,6 +363,15 @@ int tb_image_reoffset(int image) {
   trial.name += "_offset";
   hv_profile check;
   if (hv_profile_from_words(&build, trial.words, &check) != 0) return -1;
+  images.push_back(trial);
+  return int(images.size()) - 1;
+}
+
+// New image: a copy with another KSEL (0 to 3 for K = 6 to 24), whatever the rules say of it
+int tb_image_degree(int image, int select) {
+  Image trial = images.at(size_t(image));
+  trial.words[0] = (trial.words[0] & ~(3u << 4)) | (uint32_t(select & 3) << 4);
+  trial.name += "_k" + std::to_string(6 * ((select & 3) + 1));
   images.push_back(trial);
   return int(images.size()) - 1;
 }
@@ -610,6 +622,11 @@ int tb_dec_flags(int id) {
 int tb_dec_user_bits(int id) {
   DecoderJob *job = decoder_job(id);
   return job && job->desc.valid ? job->desc.user_bits : 0;
+}
+
+int tb_dec_info_bits(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job && job->desc.valid ? job->desc.info_bits : 0;
 }
 
 long long tb_dec_corrected(int id, int zeros) {

@@ -21,6 +21,11 @@ package tb_pkg;
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0F7C_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
+
+  // BUILD bits of the options
+  localparam int unsigned BUILD_ENCODER = 20;
+  localparam int unsigned BUILD_STATISTICS = 21;
+  localparam int unsigned BUILD_SHORTENING = 22;
   localparam int unsigned MAX_WAIT_STATES = 2;
   localparam int unsigned COMMIT_LIMIT = 4096;
   localparam int unsigned REPORT_LIMIT = 40;
@@ -113,6 +118,11 @@ package tb_pkg;
     input longint unsigned seed
   );
   import "DPI-C" function int tb_image_reoffset(input int image);
+  import "DPI-C" function int tb_image_degree(
+    input int image,
+    input int select
+  );
+  import "DPI-C" function void tb_model_shortening(input int enabled);
 
   import "DPI-C" function void tb_table_write(
     input int bank,
@@ -205,6 +215,7 @@ package tb_pkg;
   import "DPI-C" function int tb_dec_last_slot(input int id);
   import "DPI-C" function int tb_dec_flags(input int id);
   import "DPI-C" function int tb_dec_user_bits(input int id);
+  import "DPI-C" function int tb_dec_info_bits(input int id);
   import "DPI-C" function longint tb_dec_corrected(
     input int id,
     input int zeros

@@ -226,6 +226,8 @@ class tb_scoreboard;
     longint unsigned stalls;
     longint unsigned expected;
     longint unsigned first_latency;
+    longint unsigned first_expected;
+    int first_slot;
     string name;
     bit passed;
     if (latency_mode == LATENCY_OFF || !job.valid() || job.last_slot < 0 || job.early()) return;
@@ -268,12 +270,15 @@ class tb_scoreboard;
                    ));
     end
 
-    // First beat of a frame with more than one beat, its descriptor 20 cycles ahead of slot 0
+    // First beat of a frame with more than one beat, its descriptor 20 cycles ahead of slot 0. The
+    // beat is complete with the slot that holds its bit 127, slot 1 in the full build.
     if (latency_mode == LATENCY_CONTINUOUS && job.user_bits > BEAT_W &&
         job.desc_cycle + 20 <= job.first_cycle) begin
-      first_latency = job.first_beat_valid - job.first_cycle;
+      first_latency  = job.first_beat_valid - job.first_cycle;
+      first_slot     = (int'(BEAT_W) - 1) / job.info_bits;
+      first_expected = longint'(DECODER_LATENCY) + longint'(first_slot);
       first_beat_checked++;
-      if (first_latency != longint'(DECODER_LATENCY) + 1)
+      if (first_latency != first_expected)
         shared.error($sformatf(
                      "latency: %s B %0d: %s",
                      job.describe(),
@@ -283,7 +288,7 @@ class tb_scoreboard;
                          job.first_cycle,
                          job.first_beat_valid,
                          first_latency,
-                         DECODER_LATENCY + 1
+                         first_expected
                      )
                      ));
     end

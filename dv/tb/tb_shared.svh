@@ -11,6 +11,11 @@ class tb_shared;
   bit restrict_profiles;
   bit [PROFILES-1:0] stable_profiles;
 
+  // Options of the block under test
+  bit has_encoder = 1'b1;
+  bit has_statistics = 1'b1;
+  bit has_shortening = 1'b1;
+
   longint unsigned last_activity;
   int errors;
   protected int reports;

@@ -8,6 +8,11 @@ class tb_tests;
   int longest;
   protected bit stop_generators;
 
+  // Options of the block, set by tb_top from its parameters
+  bit has_encoder = 1'b1;
+  bit has_statistics = 1'b1;
+  bit has_shortening = 1'b1;
+
   function new(virtual tb_fec_if bus);
     this.bus = bus;
   endfunction
@@ -24,6 +29,11 @@ class tb_tests;
     $display("test %s, seed %0d", name, seed);
 
     env = new(bus, seed);
+    env.shared.has_encoder = has_encoder;
+    env.shared.has_statistics = has_statistics;
+    env.shared.has_shortening = has_shortening;
+    $display("options: encoder %0b, statistics %0b, shortening %0b", has_encoder, has_statistics,
+             has_shortening);
     if (longest >= 200) env.longest_frame = longest;
     random = env.random.split();
     if (!env.load_images(profiles)) begin
@@ -168,13 +178,12 @@ class tb_tests;
 
     // Reset values
     env.check_register(ADDR_ID, ID_VALUE, "ID");
-    env.check_register(ADDR_BUILD, BUILD_VALUE, "BUILD");
+    env.check_register(ADDR_BUILD, env.build_value(), "BUILD");
     env.check_register(ADDR_CTRL, '0, "CTRL");
     env.check_register(ADDR_STATUS, '0, "STATUS");
     env.check_register(ADDR_IRQ_STATUS, '0, "IRQ_STATUS");
     env.check_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, "IRQ_ENABLE");
-    for (int n = 0; n < COUNTERS; n++)
-      env.check_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * n), '0, env.counter_name(n));
+    for (int n = 0; n < COUNTERS; n++) env.check_counter(n, '0);
 
     // Unmapped addresses
     foreach (unmapped[n]) begin
@@ -188,11 +197,11 @@ class tb_tests;
     env.write_register(ADDR_ID, '0);
     env.write_register(ADDR_BUILD, '0);
     env.write_register(ADDR_STATUS, '1);
-    env.write_register(ADDR_COUNTERS, '1);
+    env.write_register(ADDR_COUNTERS, '1, 4'hf, !env.shared.has_statistics);
     env.check_register(ADDR_ID, ID_VALUE, "ID after a write");
-    env.check_register(ADDR_BUILD, BUILD_VALUE, "BUILD after a write");
+    env.check_register(ADDR_BUILD, env.build_value(), "BUILD after a write");
     env.check_register(ADDR_STATUS, '0, "STATUS after a write");
-    env.check_register(ADDR_COUNTERS, '0, "DEC_FRAMES after a write");
+    env.check_counter(COUNT_DEC_FRAMES, '0);
 
     // IRQ_ENABLE byte strobes
     env.write_register(ADDR_IRQ_ENABLE, 32'h0000_00FF, 4'b0001);
@@ -319,6 +328,8 @@ class tb_tests;
     int shorten;
     int tail_profile;
     int slots;
+    int capacity;
+    int beats;
     tb_dec_job dec_job;
     tb_enc_job enc_job;
     env.setup_tables(PROFILES - 2);
@@ -420,6 +431,26 @@ class tb_tests;
     env.dec_out.stall.paused = 1'b0;
     env.enc_out.stall.paused = 1'b0;
     env.drain();
+
+    // Without shortening a descriptor with S > 0 is invalid, even where S fits the frame
+    if (!env.shared.has_shortening) begin
+      for (int n = 0; n < 8; n++) begin
+        profile = enabled_profile();
+        env.frame_size(profile, n < 4 ? SIZE_ONE_BEAT : SIZE_BEATS, length, shorten);
+        capacity = tb_frame_bits(env.shared.active_bank, profile, length, 0);
+        shorten = random.between(1, capacity);
+        beats = (capacity - shorten + BEAT_W - 1) / BEAT_W;
+        dec_job = env.make_dec(profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_NORMAL, 0);
+        enc_job = env.make_enc(profile, length, shorten, SHAPE_ANY, beats > 0 ? beats : 1);
+        if (dec_job.valid() || enc_job.valid())
+          env.shared.error($sformatf("model: S %0d taken without shortening", shorten));
+        env.submit_dec(dec_job);
+        env.submit_enc(enc_job);
+        env.submit_dec(good_dec());
+        env.submit_enc(good_enc());
+      end
+      env.drain();
+    end
   endtask
 
   // Tables and commit
@@ -483,6 +514,22 @@ class tb_tests;
       env.submit_enc(good_enc());
       env.drain();
     end
+
+`ifdef HV_LAYOUT
+    // K = 18 does not divide the 48-symbol slot, so a profile with it breaks rule 1
+    foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+    profile = enabled_profile();
+    entries[profile] = tb_image_degree(entries[profile], 2);
+    env.load_bank(entries);
+    env.commit();
+    if (env.expected_commit_rule() != 1)
+      env.shared.error($sformatf(
+                       "model: a K = 18 profile breaks rule %0d", env.expected_commit_rule()));
+    env.check_counters();
+    env.submit_dec(good_dec());
+    env.submit_enc(good_enc());
+    env.drain();
+`endif
 
     // Queued descriptors of the old bank keep it locked after a commit. Both descriptor FIFOs are
     // filled while no LLR slot or information beat is sent, so that some descriptors must still

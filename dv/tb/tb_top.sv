@@ -1,7 +1,12 @@
 // Top-level testbench of Helvellyn-FEC
-module tb_top;
+module tb_top
   import hv_pkg::*;
   import tb_pkg::*;
+#(
+    parameter bit ENCODER_EN = 1'b1,
+    parameter bit STATS_EN = 1'b1,
+    parameter bit SHORTENING_EN = 1'b1
+);
 
   // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
   // elaborates every package again for each stage block, and refuses timing controls there.
@@ -11,7 +16,11 @@ module tb_top;
 
   tb_fec_if bus (.clk(clk));
 
-  hv_fec_top dut (
+  hv_fec_top #(
+      .ENCODER_EN(ENCODER_EN),
+      .STATS_EN(STATS_EN),
+      .SHORTENING_EN(SHORTENING_EN)
+  ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
       .paddr(bus.paddr),
@@ -116,6 +125,17 @@ module tb_top;
   ))
   else failed("prdata unknown");
 
+  // Tied-off encoder ports, while the testbench offers a descriptor and a beat on them
+  if (!ENCODER_EN) begin : g_no_encoder
+    encoder_tied_off :
+    assert property (@(posedge clk) disable iff (1'b0) {
+      bus.enc_desc_tready, bus.enc_in_tready, bus.enc_out_tvalid
+    } == '0 && {
+      bus.enc_out_tdata, bus.enc_out_tlast, bus.enc_out_tuser
+    } == '0)
+    else failed("an output of the absent encoder is not low");
+  end
+
   function automatic void failed(string message);
     assertion_failures++;
     $display("ERROR time %0t: assertion: %s", $time, message);
@@ -124,6 +144,9 @@ module tb_top;
   initial begin
     tb_tests tests;
     tests = new(bus);
+    tests.has_encoder = ENCODER_EN;
+    tests.has_statistics = STATS_EN;
+    tests.has_shortening = SHORTENING_EN;
     tests.run();
     $finish;
   end
