@@ -60,3 +60,9 @@ endef
 
 $(foreach run,$(TB_RUNS),$(eval $(call tb_verilator_test,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
 $(foreach run,$(TB_SIM_RUNS),$(eval $(call tb_sim_test,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
+
+# Test and seed of every Verilator run of the layout build, and of the options-off build at the
+# layout size with ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0
+TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:36 corner:37 latency:38 \
+  latency_gaps:40 throughput:39
+TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46

@@ -49,7 +49,10 @@ make lint elab test
 `make lint` runs Verilator `-Wall`, slang and the Verible format check on every
 shipped build. `make elab` reads each build into synthesis and refuses latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
-self-checking tests and ends with one summary line. Known failing tests are
+self-checking tests and ends with one summary line. The top-level testbench
+runs the full build, the layout build and the options-off build against the
+reference model, the last one at the layout size, and `dv/tb/README.rst` lists
+the tests of each. Known failing tests are
 listed in `dv/known_issues.txt` with their reasons. `.ci/run` installs what it
 needs and calls the same command.
 
