@@ -1,8 +1,8 @@
 # Synthesis of one build: gatesyn tools/synth.tcl top T list F sdc S out DIR libs {..} lefs {..}
-#   dont_use {..} keep {..} blackbox {..} threads N
+#   dont_use {..} keep {..} blackbox {..} params {NAME=VALUE ..} threads N
 
-set options [dict merge {keep {} blackbox {} threads 4} [dict create {*}$argv]]
-foreach name {top list sdc out libs lefs dont_use keep blackbox threads} {
+set options [dict merge {keep {} blackbox {} params {} threads 4} [dict create {*}$argv]]
+foreach name {top list sdc out libs lefs dont_use keep blackbox params threads} {
   set $name [dict get $options $name]
 }
 file mkdir $out
@@ -30,6 +30,9 @@ set_thread_count $threads
 read_liberty -dont_use $dont_use {*}$libs
 read_lef {*}$lefs
 read_rtl -top $top
+foreach parameter $params {
+  read_rtl -parameter $parameter
+}
 foreach module $blackbox {
   read_rtl -blackbox $module
 }

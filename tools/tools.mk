@@ -27,13 +27,14 @@ REQUIRED_TOOLS += $(PNR) $(EQCHECK)
 
 # One build of TOP from SOURCE_LIST at the slow corner; OUTPUT gets the netlist, the reference for
 # equivalence, the inner stages that guide it, and the reports. KEPT names modules that stay whole,
-# BOXES modules that are left as black boxes.
-# $(call synth_run,TOP,SOURCE_LIST,OUTPUT,KEPT,BOXES)
+# BOXES modules that are left as black boxes, PARAMETERS overrides of the top's parameters
+# (NAME=VALUE).
+# $(call synth_run,TOP,SOURCE_LIST,OUTPUT,KEPT,BOXES,PARAMETERS)
 define synth_run
 @mkdir -p $(3) && rm -f $(3)/run.json
 @echo "synthesis of $(1) in $(3)"
 @$(SYNTH) --run-record $(3)/run.json tools/synth.tcl top $(1) list $(2) sdc $(SYN_SDC) out $(3) \
-  libs '$(SYN_LIBS)' lefs '$(SYN_LEFS)' dont_use '$(SYN_DONT_USE)' keep '$(4)' blackbox '$(5)' threads $(JOBS) \
+  libs '$(SYN_LIBS)' lefs '$(SYN_LEFS)' dont_use '$(SYN_DONT_USE)' keep '$(4)' blackbox '$(5)' params '$(6)' threads $(JOBS) \
   > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
 @grep -q '"end": "pass"' $(3)/run.json || { echo "$(3)/run.json: the run record does not say pass"; exit 1; }
 endef
