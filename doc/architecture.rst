@@ -154,6 +154,29 @@ All memories sit behind ``hv_ram_1r1w``, which builds arrays of more than
 4,096 bits from the PDK's 1R1W register-file macros and smaller ones from
 flops.
 
+The requirements ask for the window as banked SRAM. It is banked that way, but
+each bank holds only 19 words of 16 to 48 bits (304 to 912 bits), so the
+wrapper builds it from flops. We measured one bank both ways at full size with
+``make synth-window_bank``, which synthesizes ``hv_ram_1r1w`` at each part
+width once as flops and once forced onto the ``fakeregfile_32x46`` macro that
+its tiling picks:
+
+=====  ==============================  ============================================
+width  flops                           macros
+=====  ==============================  ============================================
+16     1,191 cells, 170.9 um2          one macro, 54 cells, 90.2 um2
+32     2,294 cells, 335.3 um2          one macro, 102 cells, 97.4 um2
+48     3,419 cells, 501.1 um2          two macros, 151 cells, 187.2 um2
+=====  ==============================  ============================================
+
+A stage has 48 banks of each width, so its window takes about 48,400 um2 as
+flops against 18,000 um2 as macros, of a stage of 104,346 um2 (``make
+synth-hv_stage``). Every bank met 3.125 ns with more than 1.8 ns to spare. The
+macros are smaller, but a stage would carry 192 of them (2,304 in the decoder),
+each 32 words deep for 19 words of data, and the only unit laid out with these
+macros so far (``make pnr-hv_llr_ingress``) does not route clean at their pins.
+We therefore keep flops until a stage with macro banks has been laid out.
+
 Encoder
 -------
 

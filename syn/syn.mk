@@ -46,6 +46,39 @@ endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))))
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
 
+# One window bank through the RAM wrapper at each part width, once as flops and once as the
+# register-file macros that the wrapper tiles past its flop limit. The macro builds read a copy of
+# the primitives' package whose flop limit is zero. The depth is WINDOW_WORDS at full size.
+WINDOW_BANK_DEPTH := 19
+WINDOW_BANK_WIDTHS := 16 32 48
+WINDOW_BANK_DIR := $(SYN_BUILD)/window_bank
+WINDOW_BANK_FORMS := flops macros
+window_bank_flops.list := $(PRIM_LIST)
+window_bank_macros.list := $(WINDOW_BANK_DIR)/macros.f
+
+$(WINDOW_BANK_DIR)/macros.f: rtl/prim/hv_prim_pkg.sv rtl/prim/hv_ram_1r1w.sv
+	@mkdir -p $(@D)
+	sed 's/FLOP_ARRAY_MAX_BITS = [0-9]*;/FLOP_ARRAY_MAX_BITS = 0;/' rtl/prim/hv_prim_pkg.sv \
+	  > $(@D)/hv_prim_pkg.sv
+	grep -q 'FLOP_ARRAY_MAX_BITS = 0;' $(@D)/hv_prim_pkg.sv
+	printf '%s\n' $(@D)/hv_prim_pkg.sv rtl/prim/hv_ram_1r1w.sv > $@
+
+# $(call window_bank_build,FORM,WIDTH)
+define window_bank_build
+$(WINDOW_BANK_DIR)/$(1)_$(2)/hv_ram_1r1w.v: $(window_bank_$(1).list) $(SYN_DEPENDS) | check-flow-home
+	$$(call synth_run,hv_ram_1r1w,$(window_bank_$(1).list),$$(@D),,,DEPTH=$(WINDOW_BANK_DEPTH) WIDTH=$(2))
+endef
+$(foreach form,$(WINDOW_BANK_FORMS),$(foreach width,$(WINDOW_BANK_WIDTHS),\
+  $(eval $(call window_bank_build,$(form),$(width)))))
+
+.PHONY: synth-window_bank
+synth-window_bank: $(foreach form,$(WINDOW_BANK_FORMS),$(foreach width,$(WINDOW_BANK_WIDTHS),\
+  $(WINDOW_BANK_DIR)/$(form)_$(width)/hv_ram_1r1w.v))
+	@for width in $(WINDOW_BANK_WIDTHS); do for form in $(WINDOW_BANK_FORMS); do \
+	  echo "window bank of $(WINDOW_BANK_DEPTH) x $$width bits as $$form:"; \
+	  $(call synth_summary,$(WINDOW_BANK_DIR)/$${form}_$${width}); \
+	done; done
+
 # The whole design. Twelve flat stages are past the memory of our machines, so the stage is a black
 # box here, synthesized once by synth-hv_stage, and counts twelve times.
 SYN_KEPT := hv_regs hv_frame_sched hv_llr_ingress hv_syndrome hv_egress hv_encoder
