@@ -34,11 +34,6 @@ package hv_enc_pkg;
     enc_code_t code;
   } enc_record_t;
 
-  function automatic int unsigned column_of(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol / delta_of(kind);
-  endfunction
-
   function automatic bit parity_symbol(int unsigned symbol, ksel_e kind);
     for (int unsigned row = 0; row < ROWS; row++) begin
       if (column_of(symbol, kind) == parity_column(kind, row)) return 1'b1;
@@ -55,42 +50,6 @@ package hv_enc_pkg;
       if (parity_column(kind, row) < column_of(symbol, kind)) preceding++;
     end
     return int'(symbol - preceding * delta_of(kind));
-  endfunction
-
-  // History parts: lanes of a group that belong to one column whatever K
-  function automatic bit part_boundary(int unsigned lane);
-    for (int kind = 0; kind < KSELS; kind++) begin
-      if (ksel_supported(ksel_e'(kind)) && lane % delta_of(ksel_e'(kind)) == 0) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic int unsigned count_group_parts();
-    int unsigned count = 0;
-    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) count++;
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned GROUP_PARTS = count_group_parts();
-  localparam int unsigned PARTS = LANE_GROUPS * GROUP_PARTS;
-
-  function automatic int unsigned part_first(int unsigned part);
-    int unsigned seen = 0;
-    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) begin
-        if (seen == part % GROUP_PARTS) return (part / GROUP_PARTS) * GROUP_LANES + lane;
-        seen++;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned part_lanes(int unsigned part);
-    if (part % GROUP_PARTS == GROUP_PARTS - 1)
-      return (part / GROUP_PARTS + 1) * GROUP_LANES - part_first(part);
-    return part_first(part + 1) - part_first(part);
   endfunction
 
 endpackage

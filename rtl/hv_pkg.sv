@@ -204,4 +204,48 @@ package hv_pkg;
     return (SLOT_SYMBOLS % columns_of(ksel)) == 0 && (columns_of(ksel) % LANE_GROUPS) == 0;
   endfunction
 
+  // Column of a symbol, or zero for an unsupported K
+  function automatic int unsigned column_of(int unsigned symbol, ksel_e kind);
+    if (!ksel_supported(kind)) return 0;
+    return symbol / delta_of(kind);
+  endfunction
+
+  // Lane parts: runs of lanes inside a lane group that stay in one column for every supported K
+  function automatic bit part_boundary(int unsigned lane);
+    for (int kind = int'(KSEL_6); kind <= int'(KSEL_24); kind++) begin
+      if (ksel_supported(ksel_e'(kind)) && lane % delta_of(ksel_e'(kind)) == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned count_group_parts();
+    int unsigned count = 0;
+    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
+      if (part_boundary(lane)) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned GROUP_PARTS = count_group_parts();
+  localparam int unsigned PARTS = LANE_GROUPS * GROUP_PARTS;
+
+  // First lane and width of a part, numbered across the slot
+  function automatic int unsigned part_first(int unsigned part);
+    int unsigned seen = 0;
+    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
+      if (part_boundary(lane)) begin
+        if (seen == part % GROUP_PARTS) return (part / GROUP_PARTS) * GROUP_LANES + lane;
+        seen++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned part_lanes(int unsigned part);
+    if (part % GROUP_PARTS == GROUP_PARTS - 1) begin
+      return (part / GROUP_PARTS + 1) * GROUP_LANES - part_first(part);
+    end
+    return part_first(part + 1) - part_first(part);
+  endfunction
+
 endpackage

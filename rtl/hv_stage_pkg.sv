@@ -34,51 +34,8 @@ package hv_stage_pkg;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [WINDOW_ADDR_W-1:0] slot_address_t;
 
-  // A part starts at every lane of a group that starts a column for some supported degree
-  function automatic bit part_boundary(int unsigned lane);
-    for (int kind = 0; kind < KSELS; kind++) begin
-      if (ksel_supported(ksel_e'(kind)) && lane % delta_of(ksel_e'(kind)) == 0) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic int unsigned count_group_parts();
-    int unsigned count = 0;
-    for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) count++;
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned GROUP_PARTS = count_group_parts();
-  localparam int unsigned PARTS = LANE_GROUPS * GROUP_PARTS;
-
-  function automatic int unsigned part_first(int unsigned part);
-    int unsigned seen = 0;
-    for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) begin
-        if (seen == part % GROUP_PARTS) return (part / GROUP_PARTS) * GROUP_LANES + lane;
-        seen++;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned part_lanes(int unsigned part);
-    if (part % GROUP_PARTS == GROUP_PARTS - 1) begin
-      return (part / GROUP_PARTS + 1) * GROUP_LANES - part_first(part);
-    end
-    return part_first(part + 1) - part_first(part);
-  endfunction
-
   function automatic int unsigned part_column(int unsigned part, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return part_first(part) / delta_of(kind);
-  endfunction
-
-  function automatic int unsigned column_of_symbol(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol / delta_of(kind);
+    return column_of(part_first(part), kind);
   endfunction
 
   function automatic bit is_parity_column(int unsigned column, ksel_e kind);
@@ -93,7 +50,7 @@ package hv_stage_pkg;
     int unsigned column;
     int unsigned preceding;
     if (!ksel_supported(kind)) return -1;
-    column = column_of_symbol(symbol, kind);
+    column = column_of(symbol, kind);
     if (is_parity_column(column, kind)) return -1;
     preceding = 0;
     for (int unsigned other = 0; other < column; other++) begin
@@ -116,7 +73,7 @@ package hv_stage_pkg;
     column_table_t table_value;
     for (int kind = 0; kind < KSELS; kind++) begin
       for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-        table_value[kind][symbol] = COLUMN_W'(column_of_symbol(symbol, ksel_e'(kind)));
+        table_value[kind][symbol] = COLUMN_W'(column_of(symbol, ksel_e'(kind)));
       end
     end
     return table_value;

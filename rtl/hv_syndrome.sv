@@ -31,49 +31,6 @@ module hv_syndrome
   localparam int unsigned CHECK_COUNT_W = $clog2(GROUP_LANES + 1);
   localparam int unsigned SLOT_WEIGHT_W = $clog2(ROWS * GROUP_LANES + 1);
 
-  // Lane parts: runs of lanes inside a lane group that stay in one column for every K
-  function automatic bit part_boundary(int unsigned lane);
-    for (int kind = 0; kind < KSELS; kind++) begin
-      if (ksel_supported(ksel_e'(kind)) && lane % delta_of(ksel_e'(kind)) == 0) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic int unsigned count_group_parts();
-    int unsigned parts = 0;
-    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) begin
-        parts++;
-      end
-    end
-    return parts;
-  endfunction
-
-  // First lane of a part inside its lane group, GROUP_LANES past the last part
-  function automatic int unsigned part_start(int unsigned part);
-    int unsigned seen = 0;
-    for (int unsigned lane = 0; lane < GROUP_LANES; lane++) begin
-      if (part_boundary(lane)) begin
-        if (seen == part) begin
-          return lane;
-        end
-        seen++;
-      end
-    end
-    return GROUP_LANES;
-  endfunction
-
-  function automatic int unsigned symbol_column(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) begin
-      return 0;
-    end
-    return symbol / delta_of(kind);
-  endfunction
-
-  localparam int unsigned GROUP_PARTS = count_group_parts();
-
   // Where a tap of one column reads
   typedef struct packed {
     logic in_frame;
@@ -216,12 +173,12 @@ module hv_syndrome
 
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
     for (genvar part = 0; part < GROUP_PARTS; part++) begin : g_part
-      localparam int unsigned Low = group * GROUP_LANES + part_start(part);
-      localparam int unsigned Width = part_start(part + 1) - part_start(part);
-      localparam int unsigned Column6 = symbol_column(Low, KSEL_6);
-      localparam int unsigned Column12 = symbol_column(Low, KSEL_12);
-      localparam int unsigned Column18 = symbol_column(Low, KSEL_18);
-      localparam int unsigned Column24 = symbol_column(Low, KSEL_24);
+      localparam int unsigned Low = part_first(group * GROUP_PARTS + part);
+      localparam int unsigned Width = part_lanes(part);
+      localparam int unsigned Column6 = column_of(Low, KSEL_6);
+      localparam int unsigned Column12 = column_of(Low, KSEL_12);
+      localparam int unsigned Column18 = column_of(Low, KSEL_18);
+      localparam int unsigned Column24 = column_of(Low, KSEL_24);
 
       logic [RESIDUES-1:0] part_read;
       logic [RESIDUES-1:0][WORD_W-1:0] part_word;
