@@ -125,6 +125,13 @@ module hv_regs
     return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
   endfunction
 
+  // Write data in the bytes under their strobes, the old value elsewhere
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
+                                                        logic [APB_DATA_W-1:0] new_value,
+                                                        logic [APB_DATA_W-1:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
   apb_state_e apb_state_q;
   logic setup;
   logic respond;
@@ -138,6 +145,7 @@ module hv_regs
   logic [APB_DATA_W-1:0] byte_mask;
   logic write_done;
   logic register_write;
+  logic ctrl_write;
 
   logic address_table;
   logic [INDEX_W-1:0] address_index;
@@ -292,7 +300,7 @@ module hv_regs
   assign ram_read_address = apb_ram_read ? address_index[TABLE_ADDR_W-1:0] : commit_read_address;
   assign ram_write_enable = write_done && request_table_q;
   assign ram_write_address = request_index_q[TABLE_ADDR_W-1:0];
-  assign ram_write_data = (ram_read_data & ~byte_mask) | (request_data_q & byte_mask);
+  assign ram_write_data = merge_bytes(ram_read_data, request_data_q, byte_mask);
 
   hv_ram_1r1w #(
       .DEPTH(TABLE_DEPTH),
@@ -327,9 +335,9 @@ module hv_regs
   assign dec_bank.active = active_q;
   assign enc_bank.active = active_q;
 
-  // Commit
-  assign commit_request = register_write && request_index_q == INDEX_CTRL
-      && request_strobe_q[0] && request_data_q[CTRL_COMMIT];
+  // Commit. CTRL fields are all in its first byte.
+  assign ctrl_write = register_write && request_index_q == INDEX_CTRL && request_strobe_q[0];
+  assign commit_request = ctrl_write && request_data_q[CTRL_COMMIT];
 
   hv_commit u_commit (
       .clk(clk),
@@ -403,8 +411,8 @@ module hv_regs
       irq_clear = request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0];
     end
     if (register_write && request_index_q == INDEX_IRQ_ENABLE) begin
-      irq_enable_d = (irq_enable_q & ~byte_mask[IRQ_SOURCES-1:0])
-          | (request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0]);
+      irq_enable_d =
+          IRQ_SOURCES'(merge_bytes(APB_DATA_W'(irq_enable_q), request_data_q, byte_mask));
     end
   end
 
@@ -424,8 +432,7 @@ module hv_regs
   end
 
   // Statistics
-  assign clear_counters = register_write && request_index_q == INDEX_CTRL
-      && request_strobe_q[0] && request_data_q[CTRL_CLEAR_COUNTERS];
+  assign clear_counters = ctrl_write && request_data_q[CTRL_CLEAR_COUNTERS];
 
   always_comb begin
     count_increment = '0;

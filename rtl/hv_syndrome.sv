@@ -28,8 +28,9 @@ module hv_syndrome
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
   localparam int unsigned HISTORY_WORDS = HISTORY / RESIDUES;
   localparam int unsigned WORD_W = HISTORY_W - RESIDUE_W;
-  localparam int unsigned CHECK_COUNT_W = $clog2(GROUP_LANES + 1);
+  localparam int unsigned LANE_COUNT_W = $clog2(GROUP_LANES + 1);
   localparam int unsigned SLOT_WEIGHT_W = $clog2(ROWS * GROUP_LANES + 1);
+  localparam int unsigned STEPS = 6;
 
   // Where a tap of one column reads
   typedef struct packed {
@@ -38,10 +39,10 @@ module hv_syndrome
     logic [RESIDUE_W-1:0] residue;
   } tap_code_t;
 
-  function automatic logic [CHECK_COUNT_W-1:0] count_checks(logic [GROUP_LANES-1:0] checks);
-    logic [CHECK_COUNT_W-1:0] count = '0;
+  function automatic logic [LANE_COUNT_W-1:0] count_lanes(logic [GROUP_LANES-1:0] lanes);
+    logic [LANE_COUNT_W-1:0] count = '0;
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      count += CHECK_COUNT_W'(checks[lane]);
+      count += LANE_COUNT_W'(lanes[lane]);
     end
     return count;
   endfunction
@@ -70,29 +71,43 @@ module hv_syndrome
     end
   end
 
-  // Stage 1: hard decisions, history write and tap reads
-  slot_tag_t s1_tag;
-  logic s1_record_valid;
-  frame_record_t s1_record;
-  logic [SLOT_SYMBOLS-1:0] s1_hard;
+  // Slot pipeline: each advance moves the tag, the hard decisions and the frame record one step
+  // on. Step 1 writes the history and reads the taps, step 2 rotates them, step 3 folds the columns,
+  // step 4 counts the unsatisfied checks, step 5 sums the slot and step 6 holds the decisions.
+  slot_tag_t tag_q[1:STEPS];
+  logic record_valid_q[1:STEPS];
+  frame_record_t record_q[1:STEPS];
+  logic [SLOT_SYMBOLS-1:0] hard_q[1:STEPS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_tag <= '0;
-      s1_record_valid <= 1'b0;
+      for (int step = 1; step <= STEPS; step++) begin
+        tag_q[step] <= '0;
+        record_valid_q[step] <= 1'b0;
+      end
     end else if (advance) begin
-      s1_tag <= chain_out.tag;
-      s1_record_valid <= chain_out.record_valid;
+      tag_q[1] <= chain_out.tag;
+      record_valid_q[1] <= chain_out.record_valid;
+      for (int step = 2; step <= STEPS; step++) begin
+        tag_q[step] <= tag_q[step-1];
+        record_valid_q[step] <= record_valid_q[step-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-        s1_hard[symbol] <= chain_out.posterior[symbol][POST_W-1];
+        hard_q[1][symbol] <= chain_out.posterior[symbol][POST_W-1];
       end
       if (chain_out.record_valid) begin
-        s1_record <= chain_out.record;
+        record_q[1] <= chain_out.record;
+      end
+      for (int step = 2; step <= STEPS; step++) begin
+        hard_q[step] <= hard_q[step-1];
+        if (record_valid_q[step-1]) begin
+          record_q[step] <= step == 3 ? frame_fields(record_q[step-1]) : record_q[step-1];
+        end
       end
     end
   end
@@ -108,9 +123,9 @@ module hv_syndrome
       for (int column = 0; column < MAX_COLUMNS; column++) begin
         delay_t delay;
         logic [HISTORY_W-1:0] slot;
-        delay = s1_record.profile.delay[row][column];
-        slot = s1_tag.index[HISTORY_W-1:0] - HISTORY_W'(delay);
-        tap_code[row][column].in_frame = s1_tag.index >= SLOT_INDEX_W'(delay);
+        delay = record_q[1].profile.delay[row][column];
+        slot = tag_q[1].index[HISTORY_W-1:0] - HISTORY_W'(delay);
+        tap_code[row][column].in_frame = tag_q[1].index >= SLOT_INDEX_W'(delay);
         tap_code[row][column].current = delay == '0;
         tap_code[row][column].residue = slot[RESIDUE_W-1:0];
         tap_word[row][column] = slot[HISTORY_W-1:RESIDUE_W];
@@ -136,35 +151,17 @@ module hv_syndrome
   logic [RESIDUES-1:0] history_write;
 
   for (genvar residue = 0; residue < RESIDUES; residue++) begin : g_write
-    assign history_write[residue] = advance && s1_tag.valid &&
-        s1_tag.index[RESIDUE_W-1:0] == RESIDUE_W'(residue);
+    assign history_write[residue] = advance && tag_q[1].valid &&
+        tag_q[1].index[RESIDUE_W-1:0] == RESIDUE_W'(residue);
   end
 
-  // Stage 2: tap values and rotation
-  slot_tag_t s2_tag;
-  logic s2_record_valid;
-  frame_record_t s2_record;
-  logic [SLOT_SYMBOLS-1:0] s2_hard;
+  // Step 2: tap values and rotation
   tap_code_t [ROWS-1:0][MAX_COLUMNS-1:0] s2_code;
   logic [RESIDUES-1:0][SLOT_SYMBOLS-1:0] bank_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_tag <= '0;
-      s2_record_valid <= 1'b0;
-    end else if (advance) begin
-      s2_tag <= s1_tag;
-      s2_record_valid <= s1_record_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (advance) begin
-      s2_hard <= s1_hard;
       s2_code <= tap_code;
-      if (s1_record_valid) begin
-        s2_record <= s1_record;
-      end
     end
   end
 
@@ -175,51 +172,36 @@ module hv_syndrome
     for (genvar part = 0; part < GROUP_PARTS; part++) begin : g_part
       localparam int unsigned Low = part_first(group * GROUP_PARTS + part);
       localparam int unsigned Width = part_lanes(part);
-      localparam int unsigned Column6 = column_of(Low, KSEL_6);
-      localparam int unsigned Column12 = column_of(Low, KSEL_12);
-      localparam int unsigned Column18 = column_of(Low, KSEL_18);
-      localparam int unsigned Column24 = column_of(Low, KSEL_24);
 
+      // Column reads and tap codes of this part for each K
+      logic [KSELS-1:0][RESIDUES-1:0] read_of;
+      logic [KSELS-1:0][RESIDUES-1:0][WORD_W-1:0] word_of;
+      tap_code_t [KSELS-1:0][ROWS-1:0] code_of;
       logic [RESIDUES-1:0] part_read;
       logic [RESIDUES-1:0][WORD_W-1:0] part_word;
       tap_code_t [ROWS-1:0] part_code;
 
-      always_comb begin
-        for (int residue = 0; residue < RESIDUES; residue++) begin
-          case (s1_record.profile.ksel)
-            KSEL_6: begin
-              part_read[residue] = column_read[residue][Column6];
-              part_word[residue] = column_word[residue][Column6];
-            end
-            KSEL_12: begin
-              part_read[residue] = column_read[residue][Column12];
-              part_word[residue] = column_word[residue][Column12];
-            end
-            KSEL_18: begin
-              part_read[residue] = column_read[residue][Column18];
-              part_word[residue] = column_word[residue][Column18];
-            end
-            default: begin
-              part_read[residue] = column_read[residue][Column24];
-              part_word[residue] = column_word[residue][Column24];
-            end
-          endcase
+      for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
+        localparam int unsigned Column = column_of(Low, ksel_e'(kind));
+
+        for (genvar residue = 0; residue < RESIDUES; residue++) begin : g_residue
+          assign read_of[kind][residue] = column_read[residue][Column];
+          assign word_of[kind][residue] = column_word[residue][Column];
         end
 
-        for (int row = 0; row < ROWS; row++) begin
-          case (s2_record.profile.ksel)
-            KSEL_6:  part_code[row] = s2_code[row][Column6];
-            KSEL_12: part_code[row] = s2_code[row][Column12];
-            KSEL_18: part_code[row] = s2_code[row][Column18];
-            default: part_code[row] = s2_code[row][Column24];
-          endcase
+        for (genvar row = 0; row < ROWS; row++) begin : g_code
+          assign code_of[kind][row] = s2_code[row][Column];
         end
       end
+
+      assign part_read = read_of[record_q[1].profile.ksel];
+      assign part_word = word_of[record_q[1].profile.ksel];
+      assign part_code = code_of[record_q[2].profile.ksel];
 
       for (genvar residue = 0; residue < RESIDUES; residue++) begin : g_bank
         logic read_enable;
 
-        assign read_enable = advance && s1_tag.valid && part_read[residue];
+        assign read_enable = advance && tag_q[1].valid && part_read[residue];
 
         hv_ram_1r1w #(
             .DEPTH(HISTORY_WORDS),
@@ -228,8 +210,8 @@ module hv_syndrome
             .clk          (clk),
             .rst_n        (rst_n),
             .write_enable (history_write[residue]),
-            .write_address(s1_tag.index[HISTORY_W-1:RESIDUE_W]),
-            .write_data   (s1_hard[Low+:Width]),
+            .write_address(tag_q[1].index[HISTORY_W-1:RESIDUE_W]),
+            .write_data   (hard_q[1][Low+:Width]),
             .read_enable  (read_enable),
             .read_address (part_word[residue]),
             .read_data    (bank_data[residue][Low+:Width])
@@ -240,7 +222,7 @@ module hv_syndrome
       for (genvar row = 0; row < ROWS; row++) begin : g_row
         for (genvar lane = Low; lane < Low + Width; lane++) begin : g_lane
           assign tap_value[row][lane] = part_code[row].in_frame &&
-              (part_code[row].current ? s2_hard[lane] : bank_data[part_code[row].residue][lane]);
+              (part_code[row].current ? hard_q[2][lane] : bank_data[part_code[row].residue][lane]);
         end
       end
     end
@@ -254,37 +236,19 @@ module hv_syndrome
         .WIDTH  (1),
         .INVERSE(0)
     ) shift_net (
-        .ksel     (s2_record.profile.ksel),
-        .rotation (s2_record.profile.rotation[row]),
+        .ksel     (record_q[2].profile.ksel),
+        .rotation (record_q[2].profile.rotation[row]),
         .lanes_in (tap_value[row]),
         .lanes_out(rotated[row])
     );
   end
 
-  // Stage 3: column XOR of every check
-  slot_tag_t s3_tag;
-  logic s3_record_valid;
-  frame_record_t s3_record;
-  logic [SLOT_SYMBOLS-1:0] s3_hard;
+  // Step 3: column XOR of every check
   logic [ROWS-1:0][SLOT_SYMBOLS-1:0] s3_rotated;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_tag <= '0;
-      s3_record_valid <= 1'b0;
-    end else if (advance) begin
-      s3_tag <= s2_tag;
-      s3_record_valid <= s2_record_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (advance) begin
-      s3_hard <= s2_hard;
       s3_rotated <= rotated;
-      if (s2_record_valid) begin
-        s3_record <= frame_fields(s2_record);
-      end
     end
   end
 
@@ -309,60 +273,24 @@ module hv_syndrome
     end
   end
 
-  assign syndrome = kind_syndrome[s3_record.profile.ksel];
+  assign syndrome = kind_syndrome[record_q[3].profile.ksel];
 
-  // Stage 4: unsatisfied checks per row
-  slot_tag_t s4_tag;
-  logic s4_record_valid;
-  frame_record_t s4_record;
-  logic [SLOT_SYMBOLS-1:0] s4_hard;
+  // Step 4: unsatisfied checks per row
   logic [ROWS-1:0][GROUP_LANES-1:0] s4_syndrome;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s4_tag <= '0;
-      s4_record_valid <= 1'b0;
-    end else if (advance) begin
-      s4_tag <= s3_tag;
-      s4_record_valid <= s3_record_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (advance) begin
-      s4_hard <= s3_hard;
       s4_syndrome <= syndrome;
-      if (s3_record_valid) begin
-        s4_record <= s3_record;
-      end
     end
   end
 
-  // Stage 5: slot weight and frame sum
-  slot_tag_t s5_tag;
-  logic s5_record_valid;
-  frame_record_t s5_record;
-  logic [SLOT_SYMBOLS-1:0] s5_hard;
-  logic [ROWS-1:0][CHECK_COUNT_W-1:0] s5_row_weight;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s5_tag <= '0;
-      s5_record_valid <= 1'b0;
-    end else if (advance) begin
-      s5_tag <= s4_tag;
-      s5_record_valid <= s4_record_valid;
-    end
-  end
+  // Step 5: slot weight and frame sum
+  logic [ROWS-1:0][LANE_COUNT_W-1:0] s5_row_weight;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s5_hard <= s4_hard;
       for (int row = 0; row < ROWS; row++) begin
-        s5_row_weight[row] <= count_checks(s4_syndrome[row]);
-      end
-      if (s4_record_valid) begin
-        s5_record <= s4_record;
+        s5_row_weight[row] <= count_lanes(s4_syndrome[row]);
       end
     end
   end
@@ -376,57 +304,28 @@ module hv_syndrome
     end
   end
 
-  // Stage 6: decisions out. The weight register sums the frame so far and is complete on the
+  // Step 6: decisions out. The weight register sums the frame so far and is complete on the
   // frame's last slot.
-  slot_tag_t s6_tag;
-  logic s6_record_valid;
-  frame_record_t s6_record;
-  logic [SLOT_SYMBOLS-1:0] s6_hard;
   logic [WEIGHT_W-1:0] s6_weight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s6_tag <= '0;
-      s6_record_valid <= 1'b0;
       s6_weight <= '0;
-    end else if (advance) begin
-      s6_tag <= s5_tag;
-      s6_record_valid <= s5_record_valid;
-      if (s5_tag.valid) begin
-        s6_weight <= (s5_tag.first ? '0 : s6_weight) + WEIGHT_W'(slot_weight);
-      end
+    end else if (advance && tag_q[5].valid) begin
+      s6_weight <= (tag_q[5].first ? '0 : s6_weight) + WEIGHT_W'(slot_weight);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      s6_hard <= s5_hard;
-      if (s5_record_valid) begin
-        s6_record <= s5_record;
-      end
-    end
-  end
-
-  assign decision.tag = s6_tag;
-  assign decision.hard = s6_hard;
-  assign decision.record_valid = s6_record_valid;
-  assign decision.record = s6_record;
+  assign decision.tag = tag_q[6];
+  assign decision.hard = hard_q[6];
+  assign decision.record_valid = record_valid_q[6];
+  assign decision.record = record_q[6];
   assign decision.syndrome_weight = s6_weight;
 
   // Corrected counts
   assign corrected_events.events = '0;
 
   if (STATS_EN) begin : g_stats
-    localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_LANES + 1);
-
-    function automatic logic [GROUP_COUNT_W-1:0] count_lanes(logic [GROUP_LANES-1:0] lanes);
-      logic [GROUP_COUNT_W-1:0] count = '0;
-      for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        count += GROUP_COUNT_W'(lanes[lane]);
-      end
-      return count;
-    endfunction
-
     logic [SLOT_SYMBOLS-1:0] s1_channel;
     logic [SLOT_SYMBOLS-1:0] became_zero;
     logic [SLOT_SYMBOLS-1:0] became_one;
@@ -437,12 +336,12 @@ module hv_syndrome
       end
     end
 
-    assign became_zero = s1_channel & ~s1_hard;
-    assign became_one  = ~s1_channel & s1_hard;
+    assign became_zero = s1_channel & ~hard_q[1];
+    assign became_one  = ~s1_channel & hard_q[1];
 
     // Per lane group, then per slot
-    logic [LANE_GROUPS-1:0][GROUP_COUNT_W-1:0] s2_ones;
-    logic [LANE_GROUPS-1:0][GROUP_COUNT_W-1:0] s2_zeros;
+    logic [LANE_GROUPS-1:0][LANE_COUNT_W-1:0] s2_ones;
+    logic [LANE_GROUPS-1:0][LANE_COUNT_W-1:0] s2_zeros;
 
     always_ff @(posedge clk) begin
       if (advance) begin
@@ -473,7 +372,7 @@ module hv_syndrome
       if (!rst_n) begin
         ones_pulse  <= '0;
         zeros_pulse <= '0;
-      end else if (advance && s2_tag.valid) begin
+      end else if (advance && tag_q[2].valid) begin
         ones_pulse  <= slot_ones;
         zeros_pulse <= slot_zeros;
       end else begin
