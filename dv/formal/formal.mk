@@ -1,5 +1,5 @@
-# Formal proofs of the primitives, the register file, the egress and the encoder descriptor queue,
-# and the checks of their SVA twins
+# Formal proofs of the primitives, the register file, the egress, the encoder descriptor queue and
+# the stage's record queue, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -7,22 +7,27 @@ FORMAL_DIR := $(BUILD)/formal
 # Each proof is one task of one .sby file, named like the proof
 FORMAL_FIFO := fifo_flops fifo_flops_odd fifo_ram fifo_ram_odd
 FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
-FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue
+FORMAL_RECORD_QUEUE := record_queue record_queue_layout
+FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
+  $(FORMAL_RECORD_QUEUE)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
 regs_bank_lock.sby := dv/formal/hv_regs.sby
 enc_desc_queue.sby := dv/formal/hv_enc_desc.sby
+$(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_record_queue.sby))
 
-.PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
+  $(addprefix formal-result-,$(FORMAL_PROOFS))
 
 # A proof passes only when SymbiYosys reports PASS. FAIL, ERROR, UNKNOWN and a timeout all fail.
-formal:
-	@mkdir -p $(FORMAL_DIR)
+# Each proof runs as its own target with its own log, so make -j runs them side by side, and the
+# summary counts the result files they leave.
+formal: $(addprefix formal-result-,$(FORMAL_PROOFS))
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  if $(MAKE) --no-print-directory formal-$$proof > $(FORMAL_DIR)/$$proof.log 2>&1; then \
-	    passed=$$((passed + 1)); echo "passed  $$proof"; \
+	  if grep -qx passed $(FORMAL_DIR)/$$proof.result 2> /dev/null; then \
+	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "FAILED  $$proof (see $(FORMAL_DIR)/$$proof.log)"; \
 	    tail -n 5 $(FORMAL_DIR)/$$proof.log | sed 's/^/    /'; \
@@ -30,6 +35,18 @@ formal:
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+$(addprefix formal-result-,$(FORMAL_PROOFS)): formal-result-%:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/$*.result
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory formal-$* > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  result=passed; \
+	else \
+	  result=failed; \
+	fi; \
+	echo $$result > $(FORMAL_DIR)/$*.result; \
+	echo "$$result  $* ($$(($$(date +%s) - start)) s)"
 
 # yosys-abc hangs on a long TMPDIR
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
@@ -45,7 +62,10 @@ FORMAL_PRIM_TWINS := rtl/check/hv_fifo_formal_checker.sv rtl/check/hv_skid_buf_f
 FORMAL_REGS_TWINS := rtl/check/hv_regs_formal_checker.sv rtl/check/hv_regs_formal_binds.sv
 FORMAL_EGRESS_TWINS := rtl/check/hv_egress_formal_checker.sv rtl/check/hv_egress_formal_binds.sv
 FORMAL_ENC_TWINS := rtl/check/hv_enc_desc_formal_checker.sv rtl/check/hv_enc_desc_formal_binds.sv
-FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS)
+FORMAL_QUEUE_TWINS := rtl/check/hv_record_queue_formal_checker.sv \
+  rtl/check/hv_record_queue_formal_binds.sv
+FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
+  $(FORMAL_QUEUE_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
 # stay out of these builds
 FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
@@ -71,10 +91,15 @@ FORMAL_ENC_C := $(ENC_CFLAGS) $(ENC_DPI)
 FORMAL_ENC_DPI := -Idv/model $(ENC_DPI)
 FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
+FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
+# The stage testbench with the record queue twin, built by blocks like its own test
+FORMAL_STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(FORMAL_QUEUE_TWINS) \
+  -f dv/stage/tb_stage.f
+FORMAL_STAGE_RUN := +seed=$(FORMAL_SVA_SEED) +profiles=$(FORMAL_SVA_DIR)/profiles-stage.txt
 
-# The register file has no flat wrapper, so its twins are linted inside its testbench, and only
-# messages about the twins count.
-formal-sva:
+# The register file and the record queue have no flat wrapper, so their twins are linted alone or
+# inside a testbench, and only messages about the twins count.
+formal-sva: $(STAGE_DPI_LIBRARY).so
 	@mkdir -p $(FORMAL_SVA_DIR)
 	$(VERIBLE_FORMAT) --verify --inplace $(FORMAL_TWINS) rtl/check/hv_skid_buf_checker.sv \
 	  $(sort $(wildcard dv/formal/*.sv))
@@ -104,6 +129,10 @@ formal-sva:
 	$(SLANG) $(SLANG_FLAGS) --top tb_regs $(filter-out %.vlt,$(FORMAL_REGS_SOURCES)) \
 	  > $(FORMAL_SVA_DIR)/regs-slang.log 2>&1 || true
 	! grep -A2 -E '_formal_[a-z]+\.sv:[0-9]+' $(FORMAL_SVA_DIR)/regs-slang.log
+	$(VERILATOR) --lint-only -Wall --top-module hv_record_queue $(LINT_WAIVERS) \
+	  $(FORMAL_QUEUE_LINT) > $(FORMAL_SVA_DIR)/record-queue-lint.log 2>&1 || true
+	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/record-queue-lint.log
+	$(SLANG) $(SLANG_FLAGS) --top hv_record_queue $(FORMAL_QUEUE_LINT)
 	$(call formal_sva_run,prim,$(FORMAL_PRIM_SOURCES),tb_prim_fifo,,,)
 	$(call formal_sva_run,regs,$(FORMAL_REGS_SOURCES),tb_regs,,,)
 	@printf '%s\n' $(BACK_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-full.txt
@@ -112,6 +141,17 @@ formal-sva:
 	$(call formal_sva_run,back-layout,$(FORMAL_BACK_LAYOUT_SOURCES),tb_back,$(FORMAL_BACK_LAYOUT),,)
 	@printf '%s\n' $(ENC_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-enc.txt
 	$(call formal_sva_run,enc,$(FORMAL_ENC_SOURCES),tb_enc,$(FORMAL_ENC_RUN),$(FORMAL_ENC_C),$(FORMAL_ENC_DPI))
+	@printf '%s\n' $(STAGE_PROFILES) > $(FORMAL_SVA_DIR)/profiles-stage.txt
+	{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(FORMAL_SVA_DIR)/stage-layout \
+	    --top-module tb_stage dv/stage/tb_stage.vlt \
+	    $(call FORMAL_STAGE_SOURCES,layout) $(STAGE_DPI) && \
+	  $(MAKE) -j $(JOBS) -C $(FORMAL_SVA_DIR)/stage-layout -f Vtb_stage_hier.mk hier_build \
+	    $(STAGE_OPT); } > $(FORMAL_SVA_DIR)/stage-layout-build.log 2>&1 \
+	  || { tail -n 40 $(FORMAL_SVA_DIR)/stage-layout-build.log; exit 1; }
+	$(call expect_pass,$(call verilator_run,$(FORMAL_SVA_DIR)/stage-layout,tb_stage,$(FORMAL_SVA_SEED)) \
+	  $(FORMAL_STAGE_RUN),$(FORMAL_SVA_DIR)/stage-layout-verilator.log)
+	$(call expect_pass,$(call sim_run,$(call FORMAL_STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) \
+	  +short $(FORMAL_STAGE_RUN),tb_stage,$(FORMAL_SVA_SEED)),$(FORMAL_SVA_DIR)/stage-sim.log)
 	@echo PASS
 
 # $(call formal_sva_run,NAME,SOURCES,TOP,PLUSARGS,VERILATOR_EXTRA,SIMULATOR_EXTRA)

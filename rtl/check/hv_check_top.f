@@ -23,3 +23,5 @@ rtl/check/hv_egress_formal_checker.sv
 rtl/check/hv_egress_formal_binds.sv
 rtl/check/hv_enc_desc_formal_checker.sv
 rtl/check/hv_enc_desc_formal_binds.sv
+rtl/check/hv_record_queue_formal_checker.sv
+rtl/check/hv_record_queue_formal_binds.sv
