@@ -1,5 +1,5 @@
-# Formal proofs of the primitives, the register file, the egress, the encoder descriptor queue and
-# the stage's record queue, and the checks of their SVA twins
+# Formal proofs of the primitives, the register file, the egress, the encoder descriptor queue, the
+# stage's record queue and the decoder front end, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -9,13 +9,14 @@ FORMAL_FIFO := fifo_flops fifo_flops_odd fifo_ram fifo_ram_odd
 FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE)
+  $(FORMAL_RECORD_QUEUE) ingress_buffer
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
 regs_bank_lock.sby := dv/formal/hv_regs.sby
 enc_desc_queue.sby := dv/formal/hv_enc_desc.sby
 $(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_record_queue.sby))
+ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
@@ -64,8 +65,11 @@ FORMAL_EGRESS_TWINS := rtl/check/hv_egress_formal_checker.sv rtl/check/hv_egress
 FORMAL_ENC_TWINS := rtl/check/hv_enc_desc_formal_checker.sv rtl/check/hv_enc_desc_formal_binds.sv
 FORMAL_QUEUE_TWINS := rtl/check/hv_record_queue_formal_checker.sv \
   rtl/check/hv_record_queue_formal_binds.sv
+FORMAL_INGRESS_TWINS := rtl/check/hv_llr_ingress_formal_checker.sv \
+  rtl/check/hv_llr_ingress_formal_binds.sv
+FORMAL_SCHED_TWINS := $(FORMAL_INGRESS_TWINS)
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
-  $(FORMAL_QUEUE_TWINS)
+  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
 # stay out of these builds
 FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
@@ -92,13 +96,14 @@ FORMAL_ENC_DPI := -Idv/model $(ENC_DPI)
 FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
 FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
+FORMAL_SCHED_SOURCES := $(SCHED_SOURCES) $(FORMAL_SCHED_TWINS)
 # The stage testbench with the record queue twin, built by blocks like its own test
 FORMAL_STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(FORMAL_QUEUE_TWINS) \
   -f dv/stage/tb_stage.f
 FORMAL_STAGE_RUN := +seed=$(FORMAL_SVA_SEED) +profiles=$(FORMAL_SVA_DIR)/profiles-stage.txt
 
-# The register file and the record queue have no flat wrapper, so their twins are linted alone or
-# inside a testbench, and only messages about the twins count.
+# The register file, the record queue and the LLR ingress have no flat wrapper, so their twins are
+# linted alone or inside a testbench, and only messages about the twins count.
 formal-sva: $(STAGE_DPI_LIBRARY).so
 	@mkdir -p $(FORMAL_SVA_DIR)
 	$(VERIBLE_FORMAT) --verify --inplace $(FORMAL_TWINS) rtl/check/hv_skid_buf_checker.sv \
@@ -133,6 +138,12 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	  $(FORMAL_QUEUE_LINT) > $(FORMAL_SVA_DIR)/record-queue-lint.log 2>&1 || true
 	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/record-queue-lint.log
 	$(SLANG) $(SLANG_FLAGS) --top hv_record_queue $(FORMAL_QUEUE_LINT)
+	$(VERILATOR) --lint-only -Wall --timing --top-module tb_sched $(LINT_WAIVERS) \
+	  $(FORMAL_SCHED_SOURCES) > $(FORMAL_SVA_DIR)/sched-lint.log 2>&1 || true
+	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/sched-lint.log
+	$(SLANG) $(SLANG_FLAGS) --top tb_sched $(FORMAL_SCHED_SOURCES) \
+	  > $(FORMAL_SVA_DIR)/sched-slang.log 2>&1 || true
+	! grep -A2 -E '_formal_[a-z]+\.sv:[0-9]+' $(FORMAL_SVA_DIR)/sched-slang.log
 	$(call formal_sva_run,prim,$(FORMAL_PRIM_SOURCES),tb_prim_fifo,,,)
 	$(call formal_sva_run,regs,$(FORMAL_REGS_SOURCES),tb_regs,,,)
 	@printf '%s\n' $(BACK_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-full.txt
@@ -141,6 +152,7 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	$(call formal_sva_run,back-layout,$(FORMAL_BACK_LAYOUT_SOURCES),tb_back,$(FORMAL_BACK_LAYOUT),,)
 	@printf '%s\n' $(ENC_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-enc.txt
 	$(call formal_sva_run,enc,$(FORMAL_ENC_SOURCES),tb_enc,$(FORMAL_ENC_RUN),$(FORMAL_ENC_C),$(FORMAL_ENC_DPI))
+	$(call formal_sva_run,sched,$(FORMAL_SCHED_SOURCES),tb_sched,,,)
 	@printf '%s\n' $(STAGE_PROFILES) > $(FORMAL_SVA_DIR)/profiles-stage.txt
 	{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(FORMAL_SVA_DIR)/stage-layout \
 	    --top-module tb_stage dv/stage/tb_stage.vlt \

@@ -25,3 +25,5 @@ rtl/check/hv_enc_desc_formal_checker.sv
 rtl/check/hv_enc_desc_formal_binds.sv
 rtl/check/hv_record_queue_formal_checker.sv
 rtl/check/hv_record_queue_formal_binds.sv
+rtl/check/hv_llr_ingress_formal_checker.sv
+rtl/check/hv_llr_ingress_formal_binds.sv
