@@ -8,8 +8,9 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_FIFO := fifo_flops fifo_flops_odd fifo_ram fifo_ram_odd
 FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
+FORMAL_SCHED := sched_order sched_slots sched_advance
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE) ingress_buffer
+  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -17,6 +18,7 @@ regs_bank_lock.sby := dv/formal/hv_regs.sby
 enc_desc_queue.sby := dv/formal/hv_enc_desc.sby
 $(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_record_queue.sby))
 ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
+$(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.sby))
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
@@ -67,7 +69,8 @@ FORMAL_QUEUE_TWINS := rtl/check/hv_record_queue_formal_checker.sv \
   rtl/check/hv_record_queue_formal_binds.sv
 FORMAL_INGRESS_TWINS := rtl/check/hv_llr_ingress_formal_checker.sv \
   rtl/check/hv_llr_ingress_formal_binds.sv
-FORMAL_SCHED_TWINS := $(FORMAL_INGRESS_TWINS)
+FORMAL_SCHED_TWINS := rtl/check/hv_frame_sched_formal_checker.sv \
+  rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS)
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
   $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written

@@ -25,5 +25,7 @@ rtl/check/hv_enc_desc_formal_checker.sv
 rtl/check/hv_enc_desc_formal_binds.sv
 rtl/check/hv_record_queue_formal_checker.sv
 rtl/check/hv_record_queue_formal_binds.sv
+rtl/check/hv_frame_sched_formal_checker.sv
+rtl/check/hv_frame_sched_formal_binds.sv
 rtl/check/hv_llr_ingress_formal_checker.sv
 rtl/check/hv_llr_ingress_formal_binds.sv
