@@ -3,6 +3,10 @@ module tb_top;
   import hv_pkg::*;
   import tb_pkg::*;
 
+  // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
+  // elaborates every package again for each stage block, and refuses timing controls there.
+  `include "tb_classes.svh"
+
   logic clk;
 
   tb_fec_if bus (.clk(clk));
@@ -47,7 +51,13 @@ module tb_top;
       .enc_out_tuser(bus.enc_out_tuser)
   );
 
+  // The synthesized netlist has no net of that name, and the latency checks that use it are off in
+  // the tests run on it
+`ifdef HV_NETLIST
+  assign bus.advance = 1'b1;
+`else
   assign bus.advance = dut.advance;
+`endif
 
   initial begin
     clk = 1'b0;
