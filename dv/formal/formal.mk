@@ -1,5 +1,5 @@
-# Formal proofs of the primitives, the register file, the egress, the encoder descriptor queue, the
-# stage's record queue and the decoder front end, and the checks of their SVA twins
+# Formal proofs of the primitives, the register file, the egress, the descriptor queues, the stage's
+# record queue and the decoder front end, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -10,7 +10,7 @@ FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_SCHED := sched_order sched_slots sched_advance
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED)
+  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -19,6 +19,7 @@ enc_desc_queue.sby := dv/formal/hv_enc_desc.sby
 $(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_record_queue.sby))
 ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
 $(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.sby))
+desc_queue_stamps.sby := dv/formal/hv_desc_queue.sby
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
@@ -69,8 +70,11 @@ FORMAL_QUEUE_TWINS := rtl/check/hv_record_queue_formal_checker.sv \
   rtl/check/hv_record_queue_formal_binds.sv
 FORMAL_INGRESS_TWINS := rtl/check/hv_llr_ingress_formal_checker.sv \
   rtl/check/hv_llr_ingress_formal_binds.sv
+# The shared descriptor queue's twin runs in both the scheduler and the encoder testbench
+FORMAL_DESC_QUEUE_TWINS := rtl/check/hv_desc_queue_formal_checker.sv \
+  rtl/check/hv_desc_queue_formal_binds.sv
 FORMAL_SCHED_TWINS := rtl/check/hv_frame_sched_formal_checker.sv \
-  rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS)
+  rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS) $(FORMAL_DESC_QUEUE_TWINS)
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
   $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
@@ -83,7 +87,8 @@ FORMAL_WRAPPER_CHECKS := $(MACRO_MODELS) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_T
 FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
 FORMAL_BACK_CHECKS := rtl/check/hv_syndrome_checker.sv rtl/check/hv_egress_checker.sv \
   rtl/check/hv_back_binds.sv $(FORMAL_EGRESS_TWINS)
-FORMAL_ENC_CHECKS := rtl/check/hv_encoder_checker.sv rtl/check/hv_encoder_binds.sv $(FORMAL_ENC_TWINS)
+FORMAL_ENC_CHECKS := rtl/check/hv_encoder_checker.sv rtl/check/hv_encoder_binds.sv $(FORMAL_ENC_TWINS) \
+  $(FORMAL_DESC_QUEUE_TWINS)
 FORMAL_SVA_DIR := $(FORMAL_DIR)/sva
 FORMAL_SVA_SEED := 1
 FORMAL_PRIM_SOURCES := $(FORMAL_CHECKS) -f dv/prim/tb_prim_fifo.f

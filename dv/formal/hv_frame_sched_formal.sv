@@ -24,15 +24,7 @@ module hv_frame_sched_formal
 
   localparam int unsigned OPEN_W = 5;
 
-  // Entries of the descriptor and record queues of hv_frame_sched
-  typedef struct packed {
-    logic [BANK_W-1:0] stamp;
-    logic [SHORTEN_W-1:0] shorten;
-    logic [FRAME_LEN_W-1:0] length;
-    logic [PROFILE_W-1:0] profile;
-    logic [TAG_W-1:0] tag;
-  } queued_t;
-
+  // Record queue entry of hv_frame_sched
   typedef struct packed {
     frame_record_t record;
     logic [SLOT_SYMBOLS-1:0] boundary;
@@ -145,10 +137,11 @@ module hv_frame_sched_formal
   always_comb begin
     if (rst_n) begin
       queue_pointers :
-      assert (dut.descriptor_queue.write_pointer - dut.descriptor_queue.read_pointer
-          == QUEUE_POINTER_W'(dut.queue_count));
-      queue_count_in_range : assert (32'(dut.queue_count) <= DESC_FIFO_DEPTH);
-      queue_ready : assert (dut.desc_ready_q == (32'(dut.queue_count) < DESC_FIFO_DEPTH));
+      assert (dut.desc_queue.descriptor_queue.write_pointer - dut.desc_queue.descriptor_queue.read_pointer
+          == QUEUE_POINTER_W'(dut.desc_queue.queue_count));
+      queue_count_in_range : assert (32'(dut.desc_queue.queue_count) <= DESC_FIFO_DEPTH);
+      queue_ready :
+      assert (dut.desc_queue.desc_ready_q == (32'(dut.desc_queue.queue_count) < DESC_FIFO_DEPTH));
       record_pointers :
       assert (dut.record_queue.write_pointer - dut.record_queue.read_pointer
           == 1'(dut.unused_record_count));
@@ -236,14 +229,14 @@ module hv_frame_sched_formal
     assign busy = dut.prep.state_q != PREP_IDLE;
     assign records = OPEN_W'(dut.unused_record_count);
     assign prepared = records + OPEN_W'(busy);
-    assign queued = prepared + OPEN_W'(dut.queue_count);
+    assign queued = prepared + OPEN_W'(dut.desc_queue.queue_count);
 
     always_comb begin
       prepared_t record_entry;
-      queued_t   queue_entry;
+      stamped_descriptor_t queue_entry;
       record_entry = dut.record_queue.g_flops.storage[dut.record_queue.read_pointer
           + RECORD_POINTER_W'(ahead_q)];
-      queue_entry = dut.descriptor_queue.g_flops.storage[dut.descriptor_queue.read_pointer
+      queue_entry = dut.desc_queue.descriptor_queue.g_flops.storage[dut.desc_queue.descriptor_queue.read_pointer
           + QUEUE_POINTER_W'(ahead_q - prepared)];
       located_error = 1'b0;
       if (ahead_q < records) begin
@@ -270,6 +263,7 @@ module hv_frame_sched_formal
         start_or_marker :
         assert (!event_valid || advance && (tag.first && !tag.error && !ingress.record.error
             || tag.error && !tag.valid && ingress.record.error));
+        start_or_marker_has_record : assert (!(start || marker) || event_valid);
         bad_length_marked : assert (!tracked_event || length_ok || ingress.record.error);
         length_kept :
         assert (!tracked_event || ingress.record.error

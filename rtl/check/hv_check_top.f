@@ -29,3 +29,5 @@ rtl/check/hv_frame_sched_formal_checker.sv
 rtl/check/hv_frame_sched_formal_binds.sv
 rtl/check/hv_llr_ingress_formal_checker.sv
 rtl/check/hv_llr_ingress_formal_binds.sv
+rtl/check/hv_desc_queue_formal_checker.sv
+rtl/check/hv_desc_queue_formal_binds.sv

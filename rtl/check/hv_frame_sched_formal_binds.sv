@@ -3,9 +3,9 @@
 bind hv_frame_sched hv_frame_sched_formal_checker frame_sched_formal_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .desc_accept      (desc_accept),
-    .descriptor_tag   (incoming.tag),
-    .descriptor_length(incoming.length),
+    .desc_accept      (desc_queue.desc_accept),
+    .descriptor_tag   (desc_queue.incoming.tag),
+    .descriptor_length(desc_queue.incoming.length),
     .credit           (flow.credit),
     .advance_next     (advance_next),
     .advance          (advance_q),

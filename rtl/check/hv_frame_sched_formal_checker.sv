@@ -98,6 +98,10 @@ module hv_frame_sched_formal_checker
       || tag.error && !tag.valid && record_error))
   else $error("record popped without exactly one frame start or error marker");
 
+  start_or_marker_has_record :
+  assert property (advance && (tag.first || tag.error) |-> record_valid)
+  else $error("frame start or error marker without a descriptor");
+
   bad_length_marked :
   assert property (record_valid && !front_length_ok |-> record_error)
   else $error("descriptor with length %0d started a frame", $sampled(front.length));
