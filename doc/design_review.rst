@@ -29,7 +29,10 @@ says so.
      - Scheduler testbench (``make test-sched``): random invalid descriptors,
        early and missing tlast under random stalls. Top-level error test
        (``make test-tb_errors``) on both directions, with a burst of invalid
-       descriptors while the egress is stalled.
+       descriptors while the egress is stalled. Formal proofs of the decoder
+       scheduler (``make formal-sched_order`` and ``make formal-sched_slots``):
+       one frame start or error marker per descriptor, in order, and frame
+       slots indexed 0 to N - 1.
    * - 2
      - K = 6, M = 40, N = 256, group delays 0, 13 and 26: slot 250 is touched
        only by row 0, because rows 1 and 2 fall beyond slot 255. A stage that
@@ -62,8 +65,9 @@ says so.
        prepared descriptor carries its stamp.
      - Register self-test (``make test-regs``): commit waits for the stamp,
        locked writes refused. Top-level commit test (``make test-tb_commit``)
-       with descriptors queued in both FIFOs under random stalls. Formal proof
-       of the bank lock (``make formal``).
+       with descriptors queued in both FIFOs under random stalls. Formal proofs
+       of the bank lock and of the shared stamped descriptor queue
+       (``make formal-regs_bank_lock``, ``make formal-desc_queue_stamps``).
    * - 5
      - With the profile record pushed to the next stage when a frame's first
        slot entered a stage, back-to-back 32-slot frames needed six record
@@ -72,7 +76,10 @@ says so.
      - The record travels with the frame's first slot as it leaves a stage, so
        a stage holds it for max(N + 8, W) advances and four entries suffice.
      - Stage testbench: back-to-back 32-slot frames of alternating profiles
-       through twelve stages, record-queue overflow assertion.
+       through twelve stages, record-queue overflow assertion. Formal proof of
+       the record queue (``make formal-record_queue``): no overflow with frames
+       of at least 32 slots, and no entry reused before its record has
+       departed and its frame has finished.
    * - 6
      - A 40-cycle LLR gap inside frame B delayed frame A's output by 40 cycles
        although A's input was continuous.
@@ -132,7 +139,8 @@ says so.
        can enter. An error frame travels as a marker in an empty slot, so it
        keeps its place in order.
      - Scheduler testbench: the chain advances every cycle between frames
-       that credit allows, including while slots are discarded.
+       that credit allows, including while slots are discarded. Formal proof
+       of the same (``make formal-sched_advance``).
    * - 12
      - An invalid encoder descriptor with B = 0 expected no info beats, so the
        encoder discarded the next frame's packet and shifted every later

@@ -70,10 +70,10 @@ slow corner and 3.125 ns.
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
 | layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
-| formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
+| formal proofs | 18 of 18 pass (16 unbounded, 2 bounded), 3 min 15 s with three at a time | `make -j3 formal` |
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
-| mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
+| mutants | 26 killed, 2 waived as equivalent, none surviving (the record-queue row, which survived `make test-stage`, run again alone against its proof) | `make mutants`, `dv/mutants/run.sh --row` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
