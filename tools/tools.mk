@@ -16,9 +16,9 @@ $(SYNTH) --run-record $(5).json lint --top $(1) --rules chip --no-latches $(addp
 endef
 
 # Compile and run a testbench in the simulator, four-state, assertions on; exits non-zero on $error,
-# $fatal or a failed assertion.
+# $fatal or a failed assertion, and ends the run at the first of them, as Verilator does.
 # $(call sim_run,SOURCES,TOP,SEED)
-sim_run = $(SIM) sim $(1) --top $(2) --seed $(3)
+sim_run = $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-errors 1
 
 # Synthesis, layout and equivalence; the rules are in syn/syn.mk
 PNR ?= laypnr
