@@ -207,7 +207,8 @@ module hv_enc_parity
     if (ksel_supported(ksel_e'(kind))) begin : g_supported
       localparam int unsigned Delta = delta_of(ksel_e'(kind));
 
-      logic [ROWS-1:0][ROT_W:0][Delta-1:0] barrel;
+      // Split so that a coverage build does not see one variable feeding itself
+      logic [ROWS-1:0][ROT_W:0][Delta-1:0] barrel  /* verilator split_var */;
 
       for (genvar row = 0; row < ROWS; row++) begin : g_row
         assign barrel[row][0] = fold_q[row][Delta-1:0];
