@@ -68,8 +68,10 @@ SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 lint: lint-format $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 .PHONY: $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS))
+# A lint of a shipped build takes several gigabytes, so at most HEAVY_SLOTS of them run at once
+HEAVY := dv/heavy.sh
 $(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
-	$(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
+	$(if $(filter $*,$(SHIPPED_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
 	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 $(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
@@ -91,30 +93,90 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 	$(call elab_check,$(TOP),$(FILELIST),$(PARAMS),$(MACRO_MODELS),$(BUILD)/elab/$*)
 
 # Simulation helpers for test rules
-# $(call verilator_binary,SOURCES,TOP,DIRECTORY): assertions on, registers and memories start random
-verilator_binary = $(VERILATOR) --binary --assert --timing -O1 --x-assign unique --x-initial unique \
-  -j $(JOBS) --Mdir $(3) --top-module $(2) $(1)
-# $(call verilator_run,DIRECTORY,TOP,SEED)
-verilator_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2
+# Every Verilator model of a test counts line, branch and user coverage, and every run writes its
+# own data file, so that the coverage report needs no build of its own.
+COVERAGE_DIR := $(BUILD)/coverage
+VERILATOR_COVERAGE := --coverage-line --coverage-user
+VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE)
+
+# $(call verilator_binary,SOURCES,TOP,DIRECTORY): assertions on, registers and memories start random.
+# The C++ build runs under this make, so that it shares the job slots.
+verilator_binary = $(VERILATOR) --cc --exe --main $(VERILATOR_FLAGS) -j $(JOBS) --Mdir $(3) \
+  --top-module $(2) $(1) && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk
+# $(call verilator_run,DIRECTORY,TOP,SEED[,COVERAGE_FILE])
+verilator_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(or $(4),$(1)/coverage-$(3).dat)
 # $(call expect_pass,COMMAND,LOG): passes only if COMMAND exits 0 and prints a line PASS
 expect_pass = { $(1); } > $(2) 2>&1 && grep -qx PASS $(2) || { tail -n 20 $(2); echo "FAIL: $(2)"; exit 1; }
 
+# Any source or test input can change a model
+TEST_DEPENDS := $(SV_FILES) $(MACRO_MODELS) $(wildcard rtl/*.f rtl/*/*.f rtl/lint/*.vlt dv/*/*.f \
+  dv/*/*.vlt dv/*/*.cpp dv/*/*.h)
+
+# $(call verilator_model,DIRECTORY,TOP,SOURCES): a rule for DIRECTORY/VTOP, built once for every run
+define verilator_model
+$(1)/V$(2): $(TEST_DEPENDS)
+	@mkdir -p $(1)
+	@start=$$$$(date +%s); { $$(call verilator_binary,$(3),$(2),$(1)); } > $(1)-build.log 2>&1 || \
+	  { tail -n 40 $(1)-build.log; echo "FAIL: $(1)-build.log"; exit 1; }; \
+	  echo "built   $(1)/V$(2) ($$$$(($$$$(date +%s) - start)) s)"
+endef
+
+# $(call test_run,TEST,RUN,PREREQUISITES,COMMAND): one run of a test, logged to BUILD/TEST/RUN.log.
+# A Verilator run writes its coverage to $(call coverage_file,TEST,RUN).
+coverage_file = $(COVERAGE_DIR)/$(1)-$(2).dat
+define test_run
+test-$(1): run-$(1)-$(2)
+.PHONY: run-$(1)-$(2)
+run-$(1)-$(2): $(3)
+	@mkdir -p $(BUILD)/$(1) $(COVERAGE_DIR)
+	@start=$$$$(date +%s); $$(call expect_pass,$(4),$(BUILD)/$(1)/$(2).log); \
+	  echo "passed  $(1) $(2) ($$$$(($$$$(date +%s) - start)) s)"
+endef
+
+# $(call verilator_test,TEST,RUN,DIRECTORY,TOP,SEED,PLUSARGS): one run of the model DIRECTORY/VTOP
+verilator_test = $(call test_run,$(1),$(2),$(3)/V$(4),$(call verilator_run,$(3),$(4),$(5),$(call \
+  coverage_file,$(1),$(2))) $(6))
+
 # Tests: each dv/<area>/tests.mk adds names to TESTS and a rule test-<name> that fails on failure.
+# `make test` runs them all at once, each with its log in BUILD/test/<name>.log. A model that
+# several tests share is a prerequisite of their logs, so that it is built once, before them.
 # A name in dv/known_issues.txt is run and reported but does not fail the suite.
 TESTS :=
+CI_TARGETS := lint elab test
 KNOWN_ISSUES := dv/known_issues.txt
+TEST_DIR := $(BUILD)/test
+test_status = $(TEST_DIR)/$(1).status
+# Tests with the longest builds start first
+TEST_FIRST := tb_% stage
+test_order = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
+# Runs in parallel when make was called without -j
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+
+.PHONY: FORCE
+FORCE:
+
+$(TEST_DIR)/%.status: FORCE
+	@mkdir -p $(TEST_DIR)
+	@if $(MAKE) --no-print-directory test-$* > $(TEST_DIR)/$*.log 2>&1; then \
+	  echo passed > $@; else echo failed > $@; fi
 
 test:
-	@mkdir -p $(BUILD)/test
+	@rm -rf $(TEST_DIR) $(COVERAGE_DIR)
+	@mkdir -p $(TEST_DIR) $(COVERAGE_DIR)
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(foreach name,$(test_order),$(call test_status,$(name))) || true
 	@passed=0; failed=0; known=0; \
 	for name in $(sort $(TESTS)); do \
-	  log=$(BUILD)/test/$$name.log; \
-	  if $(MAKE) --no-print-directory test-$$name > $$log 2>&1; then \
-	    passed=$$((passed + 1)); echo "passed  $$name"; \
-	  elif awk -v name=$$name '$$1 == name { found = 1 } END { exit !found }' $(KNOWN_ISSUES); then \
+	  log=$(TEST_DIR)/$$name.log; \
+	  if [ "$$(cat $(TEST_DIR)/$$name.status 2> /dev/null)" = passed ]; then \
+	    passed=$$((passed + 1)); echo "passed  $$name"; continue; \
+	  fi; \
+	  [ -f $$log ] || log="not run, a model it needs did not build: see above"; \
+	  if awk -v name=$$name '$$1 == name { found = 1 } END { exit !found }' $(KNOWN_ISSUES); then \
 	    known=$$((known + 1)); echo "known   $$name (see $$log)"; \
 	  else \
-	    failed=$$((failed + 1)); echo "FAILED  $$name (see $$log)"; tail -n 20 $$log | sed 's/^/    /'; \
+	    failed=$$((failed + 1)); echo "FAILED  $$name (see $$log)"; \
+	    [ ! -f "$$log" ] || tail -n 20 $$log | sed 's/^/    /'; \
 	  fi; \
 	done; \
 	summary="test: $$passed passed, $$failed failed"; \
@@ -134,4 +196,42 @@ clean:
 -include $(sort $(wildcard dv/*/tests.mk))
 -include syn/syn.mk
 -include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
+
+# CI: every piece at once, each logged to BUILD/ci/<piece>.log, then one summary. A makefile joins
+# by adding its target to CI_TARGETS, and names in ci.<target>.after the pieces that must end first.
+CI_DIR := $(BUILD)/ci
+CI_TARGETS += $(if $(wildcard dv/formal/formal.mk),formal)
+ci.coverage.after ?= test
+ci_status = $(CI_DIR)/$(1).status
+
+ci_pieces = $(call unique,$(CI_TARGETS))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+$(foreach target,$(CI_TARGETS),$(foreach after,$(ci.$(target).after), \
+  $(eval $(call ci_status,$(target)): $(call ci_status,$(after)))))
+
+$(CI_DIR)/%.status: FORCE
+	@mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; then result=passed; else result=FAILED; fi; \
+	echo "$$result $$(($$(date +%s) - start))" > $@; \
+	echo "$$result  $* ($$(($$(date +%s) - start)) s)"
+
+.PHONY: ci
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@echo "ci: $(ci_pieces) with $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(foreach target,$(ci_pieces),$(call ci_status,$(target))) || true
+	@passed=0; failed=0; \
+	for target in $(ci_pieces); do \
+	  read -r result seconds < $(CI_DIR)/$$target.status 2> /dev/null || { result=FAILED; seconds=0; }; \
+	  if [ $$result = passed ]; then passed=$$((passed + 1)); else \
+	    failed=$$((failed + 1)); echo "FAILED  $$target (see $(CI_DIR)/$$target.log)"; \
+	    tail -n 30 $(CI_DIR)/$$target.log 2> /dev/null | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	grep -h '^test: ' $(CI_DIR)/test.log 2> /dev/null || echo "test: no summary in $(CI_DIR)/test.log"; \
+	[ $$failed -eq 0 ]

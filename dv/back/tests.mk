@@ -15,28 +15,34 @@ BACK_CHECKERS := $(filter-out $(shell cat $(CHECK_LIST)),rtl/check/hv_syndrome_c
 BACK_SOURCES := $(MACRO_MODELS) -f $(PRIM_LIST) -f $(CHECK_LIST) -f dv/back/tb_back.f $(BACK_CHECKERS)
 BACK_VERILATOR_SEEDS := 1 2 3
 
-# $(call back_size,NAME,DEFINES,PROFILES,SIMULATOR_SEED)
+back.full.defines :=
+back.full.profiles := $(BACK_PROFILES_FULL)
+back.full.sim_seed := 4
+back.layout.defines := +define+HV_LAYOUT
+back.layout.profiles := $(BACK_PROFILES_LAYOUT)
+back.layout.sim_seed := 5
+
+# $(call back_size,SIZE)
 define back_size
-	@test -n "$(3)" || { echo "no profile for the $(1) build"; exit 1; }
-	@printf '%s\n' $(3) > $(BACK_DIR)/profiles-$(1).txt
-	$(call verilator_binary,$(2) $(BACK_SOURCES),tb_back,$(BACK_DIR)/$(1)) \
-	  > $(BACK_DIR)/$(1)-build.log 2>&1 || { cat $(BACK_DIR)/$(1)-build.log; exit 1; }
-	for seed in $(BACK_VERILATOR_SEEDS); do \
-	  $(call expect_pass,$(call verilator_run,$(BACK_DIR)/$(1),tb_back,$$seed) \
-	    +profiles=$(BACK_DIR)/profiles-$(1).txt,$(BACK_DIR)/$(1)-verilator-$$seed.log); \
-	done
-	$(call expect_pass,$(call sim_run,$(2) $(BACK_SOURCES),tb_back,$(4)) \
-	  +profiles=$(BACK_DIR)/profiles-$(1).txt,$(BACK_DIR)/$(1)-sim-$(4).log)
+$(BACK_DIR)/profiles-$(1).txt: $(back.$(1).profiles)
+	@mkdir -p $(BACK_DIR)
+	@test -n "$(back.$(1).profiles)" || { echo "no profile for the $(1) build"; exit 1; }
+	@printf '%s\n' $(back.$(1).profiles) > $$@
 endef
 
 .PHONY: test-back
-test-back:
-	@mkdir -p $(BACK_DIR)
-	$(call back_size,full,,$(BACK_PROFILES_FULL),4)
-	$(call back_size,layout,+define+HV_LAYOUT,$(BACK_PROFILES_LAYOUT),5)
-	$(call expect_pass,$(call sim_run,-GSTATS_EN=0 $(BACK_SOURCES),tb_back,6) \
-	  +profiles=$(BACK_DIR)/profiles-full.txt,$(BACK_DIR)/no-stats-sim-6.log)
-	@echo PASS
+$(foreach size,full layout, \
+  $(eval $(call back_size,$(size))) \
+  $(eval $(call verilator_model,$(BACK_DIR)/$(size),tb_back,$(back.$(size).defines) $(BACK_SOURCES))) \
+  $(foreach seed,$(BACK_VERILATOR_SEEDS), \
+    $(eval $(call verilator_test,back,$(size)-verilator-$(seed),$(BACK_DIR)/$(size),tb_back,$(seed), \
+      +profiles=$(BACK_DIR)/profiles-$(size).txt)) \
+    $(eval run-back-$(size)-verilator-$(seed): $(BACK_DIR)/profiles-$(size).txt)) \
+  $(eval $(call test_run,back,$(size)-sim-$(back.$(size).sim_seed),$(BACK_DIR)/profiles-$(size).txt, \
+    $(call sim_run,$(back.$(size).defines) $(BACK_SOURCES),tb_back,$(back.$(size).sim_seed)) \
+    +profiles=$(BACK_DIR)/profiles-$(size).txt)))
+$(eval $(call test_run,back,no-stats-sim-6,$(BACK_DIR)/profiles-full.txt, \
+  $(call sim_run,-GSTATS_EN=0 $(BACK_SOURCES),tb_back,6) +profiles=$(BACK_DIR)/profiles-full.txt))
 
 # Lint, format and design rules of the back end on its own, through a wrapper with flat ports
 BACK_FORMAT := rtl/hv_syndrome.sv rtl/hv_egress.sv rtl/check/hv_syndrome_checker.sv \

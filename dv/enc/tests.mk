@@ -22,28 +22,38 @@ ENC_FRAMES := 120
 # The simulator runs fewer frames, and once without shortening
 ENC_SIM_FRAMES := 40
 
-# $(call enc_size,NAME,DEFINES,PROFILES,VERILATOR_SEEDS,SIMULATOR_SEED)
+enc.full.defines :=
+enc.full.profiles := $(ENC_PROFILES_FULL)
+enc.full.seeds := $(ENC_VERILATOR_SEEDS)
+enc.full.sim_seed := 3
+enc.layout.defines := +define+HV_LAYOUT
+enc.layout.profiles := $(ENC_PROFILES_LAYOUT)
+enc.layout.seeds := 1
+enc.layout.sim_seed := 4
+
+# $(call enc_size,SIZE)
 define enc_size
-	@test -n "$(3)" || { echo "no profile for the $(1) build"; exit 1; }
-	@printf '%s\n' $(3) > $(ENC_DIR)/profiles-$(1).txt
-	$(call verilator_binary,$(2) $(ENC_SOURCES) $(ENC_CFLAGS) $(ENC_DPI),tb_enc,$(ENC_DIR)/$(1)) \
-	  > $(ENC_DIR)/$(1)-build.log 2>&1 || { cat $(ENC_DIR)/$(1)-build.log; exit 1; }
-	for seed in $(4); do \
-	  $(call expect_pass,$(call verilator_run,$(ENC_DIR)/$(1),tb_enc,$$seed) +seed=$$seed \
-	    +frames=$(ENC_FRAMES) +long +profiles=$(ENC_DIR)/profiles-$(1).txt,$(ENC_DIR)/$(1)-verilator-$$seed.log); \
-	done
-	$(call expect_pass,$(call sim_run,$(2) $(ENC_SOURCES) -Idv/model $(ENC_DPI),tb_enc,$(5)) +seed=$(5) \
-	  +frames=$(ENC_SIM_FRAMES) +profiles=$(ENC_DIR)/profiles-$(1).txt,$(ENC_DIR)/$(1)-sim-$(5).log)
+$(ENC_DIR)/profiles-$(1).txt: $(enc.$(1).profiles)
+	@mkdir -p $(ENC_DIR)
+	@test -n "$(enc.$(1).profiles)" || { echo "no profile for the $(1) build"; exit 1; }
+	@printf '%s\n' $(enc.$(1).profiles) > $$@
 endef
 
 .PHONY: test-enc
-test-enc:
-	@mkdir -p $(ENC_DIR)
-	$(call enc_size,full,,$(ENC_PROFILES_FULL),$(ENC_VERILATOR_SEEDS),3)
-	$(call enc_size,layout,+define+HV_LAYOUT,$(ENC_PROFILES_LAYOUT),1,4)
-	$(call expect_pass,$(call sim_run,-GSHORTENING=0 $(ENC_SOURCES) -Idv/model $(ENC_DPI),tb_enc,5) \
-	  +seed=5 +frames=$(ENC_SIM_FRAMES) +profiles=$(ENC_DIR)/profiles-full.txt,$(ENC_DIR)/unshortened-sim-5.log)
-	@echo PASS
+$(foreach size,full layout, \
+  $(eval $(call enc_size,$(size))) \
+  $(eval $(call verilator_model,$(ENC_DIR)/$(size),tb_enc,$(enc.$(size).defines) $(ENC_SOURCES) \
+    $(ENC_CFLAGS) $(ENC_DPI))) \
+  $(foreach seed,$(enc.$(size).seeds), \
+    $(eval $(call verilator_test,enc,$(size)-verilator-$(seed),$(ENC_DIR)/$(size),tb_enc,$(seed), \
+      +seed=$(seed) +frames=$(ENC_FRAMES) +long +profiles=$(ENC_DIR)/profiles-$(size).txt)) \
+    $(eval run-enc-$(size)-verilator-$(seed): $(ENC_DIR)/profiles-$(size).txt)) \
+  $(eval $(call test_run,enc,$(size)-sim-$(enc.$(size).sim_seed),$(ENC_DIR)/profiles-$(size).txt, \
+    $(call sim_run,$(enc.$(size).defines) $(ENC_SOURCES) -Idv/model $(ENC_DPI),tb_enc,$(enc.$(size).sim_seed)) \
+    +seed=$(enc.$(size).sim_seed) +frames=$(ENC_SIM_FRAMES) +profiles=$(ENC_DIR)/profiles-$(size).txt)))
+$(eval $(call test_run,enc,unshortened-sim-5,$(ENC_DIR)/profiles-full.txt, \
+  $(call sim_run,-GSHORTENING=0 $(ENC_SOURCES) -Idv/model $(ENC_DPI),tb_enc,5) \
+  +seed=5 +frames=$(ENC_SIM_FRAMES) +profiles=$(ENC_DIR)/profiles-full.txt))
 
 # Lint, format and design rules of the encoder on its own, through a wrapper with flat ports
 ENC_FORMAT := $(sort $(wildcard rtl/hv_enc*.sv rtl/check/hv_encoder_*.sv dv/enc/*.sv))

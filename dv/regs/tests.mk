@@ -10,17 +10,13 @@ REGS_SOURCES := $(MACRO_MODELS) -f $(PRIM_LIST) -f $(CHECK_LIST) $(REGS_CHECKER)
 REGS_WAIVERS := dv/regs/tb_regs.vlt
 REGS_SEEDS := 1 2
 REGS_DIR := $(BUILD)/regs
+regs.full.defines :=
+regs.layout.defines := +define+HV_LAYOUT
 
 .PHONY: test-regs
-test-regs:
-	@mkdir -p $(REGS_DIR)
-	$(call verilator_binary,$(REGS_WAIVERS) $(REGS_SOURCES),tb_regs,$(REGS_DIR)/full) \
-	  > $(REGS_DIR)/full-build.log 2>&1 || { cat $(REGS_DIR)/full-build.log; exit 1; }
-	$(call verilator_binary,+define+HV_LAYOUT $(REGS_WAIVERS) $(REGS_SOURCES),tb_regs,$(REGS_DIR)/layout) \
-	  > $(REGS_DIR)/layout-build.log 2>&1 || { cat $(REGS_DIR)/layout-build.log; exit 1; }
-	for seed in $(REGS_SEEDS); do \
-	  $(call expect_pass,$(call verilator_run,$(REGS_DIR)/full,tb_regs,$$seed),$(REGS_DIR)/full-$$seed.log); \
-	  $(call expect_pass,$(call verilator_run,$(REGS_DIR)/layout,tb_regs,$$seed),$(REGS_DIR)/layout-$$seed.log); \
-	  $(call expect_pass,$(call sim_run,$(REGS_SOURCES),tb_regs,$$seed),$(REGS_DIR)/sim-$$seed.log); \
-	done
-	@echo PASS
+$(foreach size,full layout, \
+  $(eval $(call verilator_model,$(REGS_DIR)/$(size),tb_regs,$(regs.$(size).defines) $(REGS_WAIVERS) \
+    $(REGS_SOURCES))) \
+  $(foreach seed,$(REGS_SEEDS), \
+    $(eval $(call verilator_test,regs,$(size)-verilator-$(seed),$(REGS_DIR)/$(size),tb_regs,$(seed),))))
+$(foreach seed,$(REGS_SEEDS),$(eval $(call test_run,regs,sim-$(seed),,$(call sim_run,$(REGS_SOURCES),tb_regs,$(seed)))))

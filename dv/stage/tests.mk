@@ -19,16 +19,22 @@ STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) -f dv/stage/tb
 # Thirteen stages: each is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel
 # when it does both under -j.
-STAGE_VERILATOR_FLAGS := --cc --main --exe --timing --assert -O1 --x-assign unique --x-initial unique \
-  --hierarchical --unroll-count 4 -CFLAGS -I$(CURDIR)/dv/model
+STAGE_VERILATOR_FLAGS := --cc --main --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 \
+  -CFLAGS -I$(CURDIR)/dv/model
 STAGE_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 
-# $(call stage_verilate,DIRECTORY,SIZE)
+stage.full.directory := $(STAGE_DIR)/verilator
+stage.layout.directory := $(STAGE_DIR)/verilator-layout
+
+# $(call stage_verilate,SIZE)
 define stage_verilate
-{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(1) --top-module tb_stage \
-    dv/stage/tb_stage.vlt $(call STAGE_SOURCES,$(2)) $(STAGE_DPI) && \
-  $(MAKE) -j $(JOBS) -C $(1) -f Vtb_stage_hier.mk hier_build $(STAGE_OPT); } \
-  > $(1)-build.log 2>&1 || { tail -n 40 $(1)-build.log; exit 1; }
+$(stage.$(1).directory)/Vtb_stage: $(TEST_DEPENDS)
+	@mkdir -p $$(@D)
+	@echo "verilating tb_stage in $$(@D)"
+	@{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $$(@D) --top-module tb_stage \
+	    dv/stage/tb_stage.vlt $(call STAGE_SOURCES,$(1)) $(STAGE_DPI) && \
+	  $$(MAKE) --no-print-directory -C $$(@D) -f Vtb_stage_hier.mk hier_build $(STAGE_OPT); } \
+	  > $$(@D)-build.log 2>&1 || { tail -n 40 $$(@D)-build.log; exit 1; }
 endef
 
 # The simulator takes the model as a shared library
@@ -40,22 +46,21 @@ $(STAGE_DPI_LIBRARY).so: $(STAGE_DPI) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
 	$(STAGE_CXX) -std=c++17 -O1 -shared -fPIC -Idv/model -I$(STAGE_SVDPI) -o $@ $(STAGE_DPI)
 
+$(STAGE_DIR)/profiles.txt: $(STAGE_PROFILES)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(STAGE_PROFILES) > $@
+
 .PHONY: test-stage
-test-stage: $(STAGE_DPI_LIBRARY).so
-	@mkdir -p $(STAGE_DIR)
-	@printf '%s\n' $(STAGE_PROFILES) > $(STAGE_DIR)/profiles.txt
-	$(call stage_verilate,$(STAGE_DIR)/verilator,full)
-	$(call stage_verilate,$(STAGE_DIR)/verilator-layout,layout)
-	for seed in $(STAGE_SEEDS); do \
-	  $(call expect_pass,$(call verilator_run,$(STAGE_DIR)/verilator,tb_stage,$$seed) +seed=$$seed \
-	    $(STAGE_RUN_ARGS),$(STAGE_DIR)/verilator-$$seed.log); \
-	done
-	for seed in $(STAGE_LAYOUT_SEEDS); do \
-	  $(call expect_pass,$(call verilator_run,$(STAGE_DIR)/verilator-layout,tb_stage,$$seed) \
-	    +seed=$$seed $(STAGE_RUN_ARGS),$(STAGE_DIR)/verilator-layout-$$seed.log); \
-	done
-	for seed in $(STAGE_SIM_SEEDS); do \
-	  $(call expect_pass,$(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) +seed=$$seed \
-	    +short $(STAGE_RUN_ARGS),tb_stage,$$seed),$(STAGE_DIR)/sim-$$seed.log); \
-	done
-	@echo PASS
+$(foreach size,full layout,$(eval $(call stage_verilate,$(size))))
+$(foreach seed,$(STAGE_SEEDS), \
+  $(eval $(call verilator_test,stage,verilator-$(seed),$(stage.full.directory),tb_stage,$(seed), \
+    +seed=$(seed) $(STAGE_RUN_ARGS))) \
+  $(eval run-stage-verilator-$(seed): $(STAGE_DIR)/profiles.txt))
+$(foreach seed,$(STAGE_LAYOUT_SEEDS), \
+  $(eval $(call verilator_test,stage,verilator-layout-$(seed),$(stage.layout.directory),tb_stage,$(seed), \
+    +seed=$(seed) $(STAGE_RUN_ARGS))) \
+  $(eval run-stage-verilator-layout-$(seed): $(STAGE_DIR)/profiles.txt))
+$(foreach seed,$(STAGE_SIM_SEEDS), \
+  $(eval $(call test_run,stage,sim-$(seed),$(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so, \
+    $(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) +seed=$(seed) +short \
+    $(STAGE_RUN_ARGS),tb_stage,$(seed)))))
