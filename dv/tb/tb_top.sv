@@ -1,5 +1,9 @@
 // Top-level testbench of Helvellyn-FEC
-module tb_top;
+module tb_top #(
+    parameter bit ENCODER_EN = 1'b1,
+    parameter bit STATS_EN = 1'b1,
+    parameter bit SHORTENING_EN = 1'b1
+);
   import hv_pkg::*;
   import tb_pkg::*;
 
@@ -11,7 +15,11 @@ module tb_top;
 
   tb_fec_if bus (.clk(clk));
 
-  hv_fec_top dut (
+  hv_fec_top #(
+      .ENCODER_EN(ENCODER_EN),
+      .STATS_EN(STATS_EN),
+      .SHORTENING_EN(SHORTENING_EN)
+  ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
       .paddr(bus.paddr),

@@ -1,62 +1,81 @@
-# Top-level testbench: one Verilator build serves every test, and some tests also run in the
-# simulator. TB_COVERAGE=1 builds with line and user coverage into its own folder.
+# Top-level testbench: one Verilator model per shipped build serves every test of that build, and
+# some tests of the full build also run in the simulator
 
 TB_DIR := $(BUILD)/tb
-TB_COVERAGE ?= 0
-TB_VERILATOR_DIR := $(TB_DIR)/verilator$(if $(filter 1,$(TB_COVERAGE)),-coverage)
-TB_BINARY := $(TB_VERILATOR_DIR)/Vtb_top
 TB_TIMEOUT := 900
 
 # Testbench and the model library without its command-line harness
 TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
-TB_SOURCES := $(MACRO_MODELS) -f $(full.files) -f $(CHECK_LIST) +incdir+dv/tb $(TB_SV)
-TB_DEPENDS := $(TB_SV) $(wildcard dv/tb/*.svh) $(TB_DPI) dv/model/hv_model.h \
-  $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/*/*.f rtl/prim/macro/*.sv)
-TB_BUILD_FLAGS := -CFLAGS -O1 $(if $(filter 1,$(TB_COVERAGE)),--coverage-line --coverage-user)
+tb_sources = $(MACRO_MODELS) $(tb.$(1).defines) -f $($(1).files) -f $(CHECK_LIST) +incdir+dv/tb $(TB_SV)
 
-# Full-build profile tables, as the manifest lists them
-TB_PROFILE_DIR := dv/tests/cases/profiles
-TB_PROFILES := $(TB_DIR)/profiles.txt
+# Shipped builds: defines, testbench parameters, profile column of the manifest and test prefix
+TB_BUILDS := full layout options_off
+tb.full.prefix := tb_
+tb.full.profiles := full
+tb.layout.defines := +define+HV_LAYOUT
+tb.layout.prefix := tb_layout_
+tb.layout.profiles := layout
+tb.options_off.params := $(addprefix -G,$(options_off.params))
+tb.options_off.prefix := tb_options_off_
+tb.options_off.profiles := full
 
-# Test and seed of every Verilator run, and of the runs in the simulator with their sizes
+# Test and seed of every Verilator run per build, and of the runs in the simulator with their sizes
 TB_RUNS := registers:1 loopback:2 random:3 errors:4 commit:5 reset:6 corner:7 latency:8 \
   latency_gaps:10 throughput:9
+TB_RUNS_full = $(TB_RUNS)
+TB_RUNS_layout := registers:1
+TB_RUNS_options_off := registers:1
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
 
-$(TB_BINARY): $(TB_DEPENDS)
-	@mkdir -p $(TB_VERILATOR_DIR)
-	$(call verilator_binary,$(TB_SOURCES) $(TB_BUILD_FLAGS) $(TB_DPI),tb_top,$(TB_VERILATOR_DIR)) \
-	  > $(TB_VERILATOR_DIR)/build.log 2>&1 || { tail -n 40 $(TB_VERILATOR_DIR)/build.log; exit 1; }
+# Twelve stages: the stage is verilated once as a hierarchical block, and loops stay loops. The
+# build runs in two steps because the generated makefile verilates a block twice in parallel when
+# it does both under -j.
+TB_VERILATOR_FLAGS := --cc --main --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 -CFLAGS -O1
+TB_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
+TB_PROFILE_DIR := dv/tests/cases/profiles
 
-$(TB_PROFILES): $(TB_PROFILE_DIR)/manifest.tsv $(wildcard $(TB_PROFILE_DIR)/*.hex)
+# $(call tb_build,BUILD)
+define tb_build
+$(TB_DIR)/$(1)/Vtb_top: $(TEST_DEPENDS)
+	@mkdir -p $(TB_DIR)/$(1)
+	@echo "verilating tb_top of the $(1) build"
+	@{ $(VERILATOR) $(TB_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(TB_DIR)/$(1) --top-module tb_top \
+	    $(tb.$(1).params) dv/tb/tb_top.vlt $(call tb_sources,$(1)) $(TB_DPI) && \
+	  $$(MAKE) --no-print-directory -C $(TB_DIR)/$(1) -f Vtb_top_hier.mk hier_build $(TB_OPT); } \
+	  > $(TB_DIR)/$(1)-build.log 2>&1 || { tail -n 40 $(TB_DIR)/$(1)-build.log; exit 1; }
+
+$(TB_DIR)/profiles-$(1).txt: $(TB_PROFILE_DIR)/manifest.tsv $(wildcard $(TB_PROFILE_DIR)/*.hex)
 	@mkdir -p $(TB_DIR)
-	awk -F'\t' -v dir=$(TB_PROFILE_DIR) '$$2 == "full" { print dir "/" $$1 ".hex" }' $< > $@
-	@test -s $@ || { echo "no full-build profile in $<"; rm -f $@; exit 1; }
+	awk -F'\t' -v dir=$(TB_PROFILE_DIR) '$$$$2 == "$(tb.$(1).profiles)" { print dir "/" $$$$1 ".hex" }' $$< > $$@
+	@test -s $$@ || { echo "no $(tb.$(1).profiles) profile in $$<"; rm -f $$@; exit 1; }
+endef
 
-# $(call tb_verilator_test,TEST,SEED)
+# $(call tb_verilator_test,BUILD,TEST,SEED)
 define tb_verilator_test
-TESTS += tb_$(1)
-.PHONY: test-tb_$(1)
-test-tb_$(1): $(TB_BINARY) $(TB_PROFILES)
-	$$(call expect_pass,timeout $(TB_TIMEOUT) $$(call verilator_run,$(TB_VERILATOR_DIR),tb_top,$(2)) \
-	  +test=$(1) +seed=$(2) +profiles=$(TB_PROFILES) \
-	  $(if $(filter 1,$(TB_COVERAGE)),+verilator+coverage+file+$(TB_DIR)/coverage-$(1).dat),$(TB_DIR)/$(1)-$(2).log)
-	@echo PASS
+TESTS += $(tb.$(1).prefix)$(2)
+.PHONY: test-$(tb.$(1).prefix)$(2)
+$(call test_status,$(tb.$(1).prefix)$(2)): $(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt
+$(call test_run,$(tb.$(1).prefix)$(2),$(3),$(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt,timeout \
+  $(TB_TIMEOUT) $(call verilator_run,$(TB_DIR)/$(1),tb_top,$(3),$(call \
+  coverage_file,$(tb.$(1).prefix)$(2),$(3))) +test=$(2) +seed=$(3) +profiles=$(TB_DIR)/profiles-$(1).txt)
 endef
 
 # $(call tb_sim_test,TEST,SEED)
 define tb_sim_test
 TESTS += tb_sim_$(1)
 .PHONY: test-tb_sim_$(1)
-test-tb_sim_$(1): $(TB_PROFILES)
-	$$(call expect_pass,timeout $(TB_TIMEOUT) $$(call sim_run,$(TB_SOURCES) $(TB_DPI),tb_top,$(2)) \
-	  +test=$(1) +seed=$(2) +profiles=$(TB_PROFILES) $(TB_SIM_ARGS_$(1)),$(TB_DIR)/sim-$(1)-$(2).log)
-	@echo PASS
+$(call test_run,tb_sim_$(1),$(2),$(TB_DIR)/profiles-full.txt,timeout $(TB_TIMEOUT) $(call \
+  sim_run,$(call tb_sources,full) $(TB_DPI),tb_top,$(2)) +test=$(1) +seed=$(2) \
+  +profiles=$(TB_DIR)/profiles-full.txt $(TB_SIM_ARGS_$(1)))
 endef
 
-$(foreach run,$(TB_RUNS),$(eval $(call tb_verilator_test,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
-$(foreach run,$(TB_SIM_RUNS),$(eval $(call tb_sim_test,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))))
+run_test = $(word 1,$(subst :, ,$(1)))
+run_seed = $(word 2,$(subst :, ,$(1)))
+$(foreach build,$(TB_BUILDS),$(eval $(call tb_build,$(build))) \
+  $(foreach run,$(TB_RUNS_$(build)), \
+    $(eval $(call tb_verilator_test,$(build),$(call run_test,$(run)),$(call run_seed,$(run))))))
+$(foreach run,$(TB_SIM_RUNS),$(eval $(call tb_sim_test,$(call run_test,$(run)),$(call run_seed,$(run)))))
