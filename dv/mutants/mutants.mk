@@ -2,7 +2,25 @@
 
 # Units whose own tests pass; their rows run in CI
 MUTANT_UNITS := stage arith regs sched back enc
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_ROWS := $(shell dv/mutants/run.sh --rows $(MUTANT_TABLE) $(MUTANT_UNITS))
+CI_TARGETS += mutants
 
-.PHONY: mutants
+# Each row runs its test in its own copy of the tree, as one job of this make
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_ROWS))
+$(addprefix mutant-,$(MUTANT_ROWS)): mutant-%:
+	@mkdir -p $(MUTANT_DIR)
+	+@dv/mutants/run.sh --row $(MUTANT_TABLE) $* > $(MUTANT_DIR)/m$*.result
+	@cat $(MUTANT_DIR)/m$*.result
+
 mutants:
-	dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+	@rm -f $(MUTANT_DIR)/*.result
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix mutant-,$(MUTANT_ROWS))
+	@dv/mutants/run.sh --summary $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/m$(row).result)
+
+# Planted faults: each shows that a check fires where it should; not part of CI
+PLANTED := $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/planted.tsv)
+.PHONY: $(addprefix planted-,$(PLANTED))
+$(addprefix planted-,$(PLANTED)): planted-%:
+	+dv/mutants/plant.sh dv/mutants/planted.tsv $* $(PARALLEL)

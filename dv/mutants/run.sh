@@ -1,15 +1,14 @@
 #!/usr/bin/env bash
 # Runs the mutants of the joined units, each applied to its own copy of the tree
 #
-# usage: dv/mutants/run.sh TABLE UNIT...
+# usage: dv/mutants/run.sh --rows TABLE UNIT... | --row TABLE NUMBER | --summary RESULT...
 # A mutant is killed when its test fails after the mutated design has passed slang lint. A mutant
-# that does not lint, or whose test runs out of wall-clock time, is not killed. MUTANT_JOBS
-# mutants run at once.
+# that does not lint, or whose test runs out of wall-clock time, is not killed. Each row is a make
+# target of its own (mutants.mk), so make decides how many run at once.
 set -uo pipefail
 
 work=build/mutants
 time_limit=${MUTANT_TIME_LIMIT:-1800}
-jobs=${MUTANT_JOBS:-1}
 
 # One row: prints "mN unit file:line: verdict"
 run_row() {
@@ -51,31 +50,38 @@ run_row() {
   fi
 }
 
+# One row by its number in the table: --row TABLE NUMBER
 if [[ "${1:-}" == --row ]]; then
-  shift
-  run_row "$@"
+  IFS=$'\t' read -r unit _ test file line old new waiver < <(awk -v row="$3" 'NR == row + 1' "$2")
+  run_row "$3" "$unit" "$test" "$file" "$line" "$old" "$new" "${waiver:-}"
   exit 0
 fi
 
-table=$1
-shift
-joined=" $* "
-mkdir -p "$work"
+# The summary of the rows' results: --summary RESULT...
+if [[ "${1:-}" == --summary ]]; then
+  shift
+  cat "$@" > "$work/results.txt"
+  killed=$(grep -c ': killed by' "$work/results.txt")
+  survived=$(grep -c ': SURVIVED' "$work/results.txt")
+  waived=$(grep -c ': survived, waived' "$work/results.txt")
+  unbuilt=$(grep -c ': does not build' "$work/results.txt")
+  gone=$(grep -c ': line gone' "$work/results.txt")
+  timed_out=$(grep -c ': wall-clock time-out' "$work/results.txt")
+  cat "$work/results.txt"
+  echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt unbuilt, $gone gone, $timed_out timed out"
+  ((survived == 0 && timed_out == 0 && waived <= 2 && killed + waived > 0))
+  exit
+fi
 
-# Rows of the joined units, numbered as in the table
-awk -F'\t' -v joined="$joined" 'NR > 1 && index(joined, " " $1 " ") {
-    printf "%d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n", NR - 1, $1, $3, $4, $5, $6, $7, $8 }' "$table" \
-  > "$work/rows.tsv"
+# Row numbers of the joined units, unit by unit: --rows TABLE UNIT...
+if [[ "${1:-}" == --rows ]]; then
+  table=$2
+  shift 2
+  for unit in "$@"; do
+    awk -F'\t' -v unit="$unit" 'NR > 1 && $1 == unit { print NR - 1 }' "$table"
+  done
+  exit 0
+fi
 
-while IFS=$'\t' read -r row unit test file line old new waiver; do
-  printf '%s\0' --row "$row" "$unit" "$test" "$file" "$line" "$old" "$new" "${waiver:-}"
-done < "$work/rows.tsv" | xargs -0 -n 9 -P "$jobs" "$0" | tee "$work/results.txt"
-
-killed=$(grep -c ': killed by' "$work/results.txt")
-survived=$(grep -c ': SURVIVED' "$work/results.txt")
-waived=$(grep -c ': survived, waived' "$work/results.txt")
-unbuilt=$(grep -c ': does not build' "$work/results.txt")
-gone=$(grep -c ': line gone' "$work/results.txt")
-timed_out=$(grep -c ': wall-clock time-out' "$work/results.txt")
-echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt unbuilt, $gone gone, $timed_out timed out"
-((survived == 0 && timed_out == 0 && waived <= 2 && killed + waived > 0))
+echo "usage: $0 --rows TABLE UNIT... | --row TABLE NUMBER | --summary RESULT..."
+exit 1
