@@ -43,15 +43,35 @@ tools/      everything specific to the team's synthesis, simulation, layout and
 ## Build and test
 
 ```
-make lint elab test
+make -j "$(nproc)" JOBS="$(nproc)" ci
 ```
 
-`make lint` runs Verilator `-Wall`, slang and the Verible format check on every
-shipped build. `make elab` reads each build into synthesis and refuses latches,
-combinational loops, undriven and multiply driven nets. `make test` runs the
-self-checking tests and ends with one summary line. Known failing tests are
-listed in `dv/known_issues.txt` with their reasons. `.ci/run` installs what it
-needs and calls the same command.
+`make ci` is what `.ci/run` calls, after it has installed the packages and
+the Python environment that the tests use. It runs every piece below at once
+under one make, each with its log in `build/ci/<piece>.log`, and closes with
+one line per failed piece, `ci: N passed, M failed` and the test summary.
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall`, slang and the Verible format check on every shipped build |
+| `make elab` | each build read into synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
+| `make test` | every self-checking test, in parallel |
+| `make coverage` | line, branch and user coverage merged from the data that `make test` wrote |
+| `make formal` | the formal proofs |
+| `make mutants` | the mutant table of `dv/mutants/` |
+
+`make test` runs each test as its own make target under `-j`, with its log in
+`build/test/<name>.log`, and ends with `test: N passed, M failed`. A
+simulation model is built once and serves every run of it. Every Verilator
+model counts line, branch and user coverage, and each run writes its data to
+`build/coverage/<test>-<run>.dat`. Known failing tests are listed in
+`dv/known_issues.txt` with their reasons and do not fail the suite. A single
+test runs with `make test-<name>`, for example `make test-tb_loopback`.
+
+The Verilator lint of a shipped build needs several gigabytes and most of its
+time goes into the twelve stages, which it flattens, so at most two such lints
+run at once (`HEAVY_SLOTS`). `JOBS` sets the number of parallel jobs and
+defaults to the number of cores.
 
 ## Results
 
