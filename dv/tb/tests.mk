@@ -26,7 +26,9 @@ TB_RUNS := registers:1 loopback:2 random:3 errors:4 commit:5 reset:6 corner:7 la
   latency_gaps:10 throughput:9
 TB_RUNS_full = $(TB_RUNS)
 TB_RUNS_layout := registers:1
-TB_RUNS_options_off := registers:1
+# Empty until the testbench knows the options-off build: registers expects the BUILD value and the
+# counters of the full build, and the environment waits for the encoder
+TB_RUNS_options_off :=
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
