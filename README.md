@@ -105,5 +105,6 @@ layout run. The full size goes through `make synth` only.
   The gate-level test and the start-from-X check are not run yet. The
   full-size design is synthesized with the stage built once and the top
   around it (`make synth`); see `syn/README.rst`.
-- The mutant run is not part of CI while one mutant survives.
+- `make mutants` runs in CI and fails while the record-queue mutant survives.
+- The top-level testbench does not run the options-off build yet.
 - Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
