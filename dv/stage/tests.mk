@@ -13,8 +13,11 @@ STAGE_DPI := dv/stage/tb_stage_dpi.cpp $(STAGE_MODEL)
 STAGE_PROFILES := $(sort $(wildcard dv/tests/cases/profiles/*.hex dv/tests/cases/model/*.hex))
 STAGE_RUN_ARGS := +profiles=$(STAGE_DIR)/profiles.txt
 
-# The design's file list of each size with every checker, and the testbench
-STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) -f dv/stage/tb_stage.f
+# The design's file list of each size with the checkers of the primitives and of the stage, and the
+# testbench
+STAGE_CHECKERS := rtl/check/hv_cn_array_checker.sv rtl/check/hv_window_mem_checker.sv \
+  rtl/check/hv_record_queue_checker.sv rtl/check/hv_stage_checker.sv rtl/check/hv_stage_binds.sv
+STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKERS) -f dv/stage/tb_stage.f
 
 # Thirteen stages: each is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel

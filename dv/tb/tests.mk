@@ -8,7 +8,8 @@ TB_TIMEOUT := 900
 TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
-tb_sources = $(MACRO_MODELS) $(tb.$(1).defines) -f $($(1).files) -f $(CHECK_LIST) +incdir+dv/tb $(TB_SV)
+# Every checker of the build, as its lint reads them
+tb_sources = $(MACRO_MODELS) $(tb.$(1).defines) -f $($(1).files) -f $($(1).checks) +incdir+dv/tb $(TB_SV)
 
 # Shipped builds: defines, testbench parameters, profile column of the manifest and test prefix
 TB_BUILDS := full layout options_off

@@ -91,7 +91,7 @@ slow corner and 3.125 ns.
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, routed netlist proved equal to its RTL | `make pnr-UNIT`, `make equiv-UNIT` |
 | layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
-| mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
+| mutants | 26 killed, 2 waived as equivalent | `make mutants` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
@@ -105,6 +105,5 @@ layout run. The full size goes through `make synth` only.
   The gate-level test and the start-from-X check are not run yet. The
   full-size design is synthesized with the stage built once and the top
   around it (`make synth`); see `syn/README.rst`.
-- `make mutants` runs in CI and fails while the record-queue mutant survives.
 - The top-level testbench does not run the options-off build yet.
 - Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
