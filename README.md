@@ -50,6 +50,7 @@ make -j "$(nproc)" JOBS="$(nproc)" ci
 the Python environment that the tests use. It runs every piece below at once
 under one make, each with its log in `build/ci/<piece>.log`, and closes with
 one line per failed piece, `ci: N passed, M failed` and the test summary.
+Coverage starts once the tests have ended, because it reads their data.
 
 | target | what it runs |
 |---|---|
@@ -67,6 +68,14 @@ model counts line, branch and user coverage, and each run writes its data to
 `build/coverage/<test>-<run>.dat`. Known failing tests are listed in
 `dv/known_issues.txt` with their reasons and do not fail the suite. A single
 test runs with `make test-<name>`, for example `make test-tb_loopback`.
+
+The top-level testbench has one Verilator model per shipped build, in
+`build/tb/<build>`, in which `hv_stage` is verilated once as a hierarchical
+block and instantiated twelve times. Its runs are listed as `test:seed` in
+`TB_RUNS` (full build), `TB_RUNS_layout` and `TB_RUNS_options_off` in
+`dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
+and of every conditional operator as branches, and the stage's points are
+counted once for all twelve instances.
 
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
