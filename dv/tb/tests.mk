@@ -71,6 +71,7 @@ endef
 define tb_sim_test
 TESTS += tb_sim_$(1)
 .PHONY: test-tb_sim_$(1)
+$(call test_status,tb_sim_$(1)): $(TB_DIR)/profiles-full.txt
 $(call test_run,tb_sim_$(1),$(2),$(TB_DIR)/profiles-full.txt,timeout $(TB_TIMEOUT) $(call \
   sim_run,$(call tb_sources,full) $(TB_DPI),tb_top,$(2)) +test=$(1) +seed=$(2) \
   +profiles=$(TB_DIR)/profiles-full.txt $(TB_SIM_ARGS_$(1)))
