@@ -31,7 +31,7 @@ stage.layout.directory := $(STAGE_DIR)/verilator-layout
 
 # $(call stage_verilate,SIZE)
 define stage_verilate
-$(stage.$(1).directory)/Vtb_stage: $(TEST_DEPENDS)
+$(stage.$(1).directory)/Vtb_stage: $(TEST_DEPENDS) dv/stage/tests.mk
 	@mkdir -p $$(@D)
 	@echo "verilating tb_stage in $$(@D)"
 	@{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $$(@D) --top-module tb_stage \

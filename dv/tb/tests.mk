@@ -37,13 +37,16 @@ TB_SIM_ARGS_reset := +frames=1
 # Twelve stages: the stage is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel when
 # it does both under -j.
-TB_VERILATOR_FLAGS := --cc --main --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 -CFLAGS -O1
+# The model counts no coverage: with the stage as a hierarchical block, Verilator 5.052 crashes while
+# it writes the coverage data at the end of every run.
+TB_VERILATOR_FLAGS := --cc --main --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
+  --hierarchical --unroll-count 4 -CFLAGS -O1
 TB_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 TB_PROFILE_DIR := dv/tests/cases/profiles
 
 # $(call tb_build,BUILD)
 define tb_build
-$(TB_DIR)/$(1)/Vtb_top: $(TEST_DEPENDS)
+$(TB_DIR)/$(1)/Vtb_top: $(TEST_DEPENDS) dv/tb/tests.mk
 	@mkdir -p $(TB_DIR)/$(1)
 	@echo "verilating tb_top of the $(1) build"
 	@{ $(VERILATOR) $(TB_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(TB_DIR)/$(1) --top-module tb_top \

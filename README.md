@@ -64,8 +64,10 @@ Coverage starts once the tests have ended, because it reads their data.
 `make test` runs each test as its own make target under `-j`, with its log in
 `build/test/<name>.log`, and ends with `test: N passed, M failed`. A
 simulation model is built once and serves every run of it. Every Verilator
-model counts line, branch and user coverage, and each run writes its data to
-`build/coverage/<test>-<run>.dat`. Known failing tests are listed in
+model of a unit counts line, branch and user coverage, and each run writes its
+data to `build/coverage/<test>-<run>.dat`. The top-level testbench counts none
+yet, because Verilator 5.052 crashes while it writes the coverage of a model
+with hierarchical blocks (see `dv/known_issues.txt`). Known failing tests are listed in
 `dv/known_issues.txt` with their reasons and do not fail the suite. A single
 test runs with `make test-<name>`, for example `make test-tb_loopback`.
 
@@ -74,8 +76,7 @@ The top-level testbench has one Verilator model per shipped build, in
 block and instantiated twelve times. Its runs are listed as `test:seed` in
 `TB_RUNS` (full build), `TB_RUNS_layout` and `TB_RUNS_options_off` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
-and of every conditional operator as branches, and the stage's points are
-counted once for all twelve instances.
+and of every conditional operator as branches.
 
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
