@@ -12,7 +12,6 @@ CI_TARGETS += mutants
 $(addprefix mutant-,$(MUTANT_ROWS)): mutant-%:
 	@mkdir -p $(MUTANT_DIR)
 	+@dv/mutants/run.sh --row $(MUTANT_TABLE) $* > $(MUTANT_DIR)/m$*.result
-	@cat $(MUTANT_DIR)/m$*.result
 
 mutants:
 	@rm -f $(MUTANT_DIR)/*.result
