@@ -135,3 +135,4 @@ clean:
 -include syn/syn.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
