@@ -10,6 +10,7 @@
 `include "tb_llr_driver.svh"
 `include "tb_info_driver.svh"
 `include "tb_scoreboard.svh"
+`include "tb_coverage.svh"
 `include "tb_dec_monitor.svh"
 `include "tb_enc_monitor.svh"
 `include "tb_env.svh"

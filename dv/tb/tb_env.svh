@@ -11,6 +11,7 @@ class tb_env;
   tb_dec_monitor dec_out;
   tb_enc_monitor enc_out;
   tb_scoreboard board;
+  tb_coverage coverage;
 
   // Profile images, and the image behind every table entry (-1 for a disabled entry)
   int usable[$];
@@ -44,6 +45,7 @@ class tb_env;
     board = new(bus, shared);
     dec_out = new(bus, shared, board, random.split());
     enc_out = new(bus, shared, board, random.split());
+    coverage = new(bus, shared, board);
     longest_frame = 300;
     ebn0_low = 1.5;
     ebn0_high = 4.5;
@@ -103,6 +105,7 @@ class tb_env;
       dec_out.run();
       enc_out.run();
       watchdog();
+      coverage.run();
       loopback_run();
     join_none
     reset(8, 1'b0);

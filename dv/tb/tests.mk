@@ -8,7 +8,7 @@ TB_BINARY := $(TB_VERILATOR_DIR)/Vtb_top
 TB_TIMEOUT := 900
 
 # Testbench and the model library without its command-line harness
-TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
+TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv
 TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
 TB_SOURCES := $(MACRO_MODELS) -f $(full.files) -f $(CHECK_LIST) +incdir+dv/tb $(TB_SV)

@@ -1,0 +1,450 @@
+// Cover points of the test plan, sampled at the ports
+class tb_coverage;
+  protected virtual tb_fec_if bus;
+  protected tb_shared shared;
+  protected tb_scoreboard board;
+
+  // Descriptor as accepted, with what the model says of its profile
+  typedef struct {
+    bit valid;
+    int columns;
+    int memory;
+    longint unsigned accepted;
+    longint unsigned corrected;
+  } frame_t;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    bit full_magnitude;
+  } packet_t;
+
+  localparam int DECODER = 0;
+  localparam int ENCODER = 1;
+
+  // Error kinds, in the order the specification lists the descriptor rules
+  localparam int ERROR_DISABLED = 1;
+  localparam int ERROR_SHORT = 2;
+  localparam int ERROR_LONG = 3;
+  localparam int ERROR_SHORTEN = 4;
+  localparam int ERROR_EARLY = 5;
+  localparam int ERROR_MISSING = 6;
+
+  localparam int STALL_LLR_GAP = 1;
+  localparam int STALL_LLR_BACKPRESSURE = 2;
+  localparam int STALL_INFO_GAP = 3;
+  localparam int STALL_INFO_BACKPRESSURE = 4;
+  localparam int STALL_EGRESS_MID_WINDOW = 5;
+
+  localparam int COMMIT_OLD_BANK_DECODING = 1;
+  localparam int COMMIT_REFUSED_RULE_1 = 2;
+  localparam int COMMIT_REFUSED_RULE_2 = 3;
+  localparam int COMMIT_REFUSED_RULE_3 = 4;
+  localparam int COMMIT_REFUSED_RULE_4 = 5;
+  localparam int LOCKED_ACTIVE_WRITE = 6;
+  localparam int LOCKED_INACTIVE_WRITE = 7;
+
+  localparam int RESET_BOTH_IN_FLIGHT = 1;
+  localparam int FIRST_APB = 2;
+  localparam int FIRST_DEC_DESC = 3;
+  localparam int FIRST_LLR = 4;
+  localparam int FIRST_ENC_DESC = 5;
+  localparam int FIRST_ENC_IN = 6;
+
+  // Sampled values
+  int direction;
+  int columns;
+  int previous_columns;
+  bit memory_change;
+  bit length_min;
+  bit length_tail;
+  bit length_tail_next;
+  bit length_max;
+  int bits_class;
+  int shorten_class;
+  int error_kind;
+  int stall_kind;
+  int commit_event;
+  int reset_event;
+
+  covergroup cg_frame;
+    frame_direction: coverpoint direction {bins decoder = {DECODER}; bins encoder = {ENCODER};}
+    check_degree: coverpoint columns {
+      bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};
+    }
+    length_32: coverpoint length_min {bins yes = {1};}
+    length_in_tail: coverpoint length_tail {bins yes = {1};}
+    length_tail_plus_one: coverpoint length_tail_next {bins yes = {1};}
+    length_4096: coverpoint length_max {bins yes = {1};}
+    user_bits: coverpoint bits_class {bins zero = {0}; bins one_beat = {1}; bins beats = {2};}
+    shortening: coverpoint shorten_class {
+      bins none = {0}; bins first_slot = {1}; bins several_slots = {2};
+    }
+    k: cross frame_direction, check_degree;
+    n_32: cross frame_direction, length_32;
+    n_in_tail: cross frame_direction, length_in_tail;
+    n_tail_plus_one: cross frame_direction, length_tail_plus_one;
+    n_4096: cross frame_direction, length_4096;
+    b: cross frame_direction, user_bits;
+    s: cross frame_direction, shortening;
+  endgroup
+
+  // Decoder frames whose first LLR slot follows the previous frame's last slot at once
+  covergroup cg_back_to_back;
+    previous_k: coverpoint previous_columns {
+      bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};
+    }
+    next_k: coverpoint columns {bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};}
+    k_pair: cross previous_k, next_k;
+    memory: coverpoint memory_change {bins changed = {1};}
+  endgroup
+
+  covergroup cg_error;
+    error_direction: coverpoint direction {bins decoder = {DECODER}; bins encoder = {ENCODER};}
+    kind: coverpoint error_kind {
+      bins disabled_profile = {ERROR_DISABLED};
+      bins length_below_32 = {ERROR_SHORT};
+      bins length_above_4096 = {ERROR_LONG};
+      bins shorten_too_large = {ERROR_SHORTEN};
+      bins tlast_early = {ERROR_EARLY};
+      bins tlast_missing = {ERROR_MISSING};
+    }
+    error: cross error_direction, kind;
+  endgroup
+
+  covergroup cg_stall;
+    stall: coverpoint stall_kind {
+      bins llr_gap_mid_frame = {STALL_LLR_GAP};
+      bins llr_backpressure_mid_frame = {STALL_LLR_BACKPRESSURE};
+      bins info_gap_mid_frame = {STALL_INFO_GAP};
+      bins info_backpressure_mid_frame = {STALL_INFO_BACKPRESSURE};
+      bins egress_stall_mid_window = {STALL_EGRESS_MID_WINDOW};
+    }
+  endgroup
+
+  covergroup cg_commit;
+    commit: coverpoint commit_event {
+      bins old_bank_still_decoding = {COMMIT_OLD_BANK_DECODING};
+      bins refused_rule_1 = {COMMIT_REFUSED_RULE_1};
+      bins refused_rule_2 = {COMMIT_REFUSED_RULE_2};
+      bins refused_rule_3 = {COMMIT_REFUSED_RULE_3};
+      bins refused_rule_4 = {COMMIT_REFUSED_RULE_4};
+      bins write_active_bank = {LOCKED_ACTIVE_WRITE};
+      bins write_locked_inactive_bank = {LOCKED_INACTIVE_WRITE};
+    }
+  endgroup
+
+  covergroup cg_reset;
+    reset: coverpoint reset_event {
+      bins frames_in_flight_both_directions = {RESET_BOTH_IN_FLIGHT};
+      bins first_cycle_apb = {FIRST_APB};
+      bins first_cycle_dec_desc = {FIRST_DEC_DESC};
+      bins first_cycle_llr = {FIRST_LLR};
+      bins first_cycle_enc_desc = {FIRST_ENC_DESC};
+      bins first_cycle_enc_in = {FIRST_ENC_IN};
+    }
+  endgroup
+
+  // Every LLR at magnitude 15 and at least K wrong channel decisions corrected
+  covergroup cg_channel;
+    full_magnitude: coverpoint columns {bins wrong_check_corrected = {[1 : MAX_COLUMNS]};}
+  endgroup
+
+  // Port state
+  protected bit in_reset;
+  protected frame_t dec_unpaired[$];
+  protected frame_t dec_in_flight[$];
+  protected packet_t packets[$];
+  protected bit llr_in_packet;
+  protected packet_t llr_packet;
+  protected bit info_in_packet;
+  protected int enc_in_flight;
+  protected longint unsigned dec_started;
+  protected longint unsigned dec_finished;
+  protected bit previous_valid;
+  protected int previous_memory;
+  protected longint unsigned previous_last;
+
+  // Commit outcome: requested, then pending seen clear, then decided on the next STATUS read
+  protected int commit_state;
+  protected int commit_old_bank;
+  protected longint unsigned commit_cycle;
+
+  function new(virtual tb_fec_if bus, tb_shared shared, tb_scoreboard board);
+    this.bus = bus;
+    this.shared = shared;
+    this.board = board;
+    cg_frame = new();
+    cg_back_to_back = new();
+    cg_error = new();
+    cg_stall = new();
+    cg_commit = new();
+    cg_reset = new();
+    cg_channel = new();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge bus.clk);
+      step();
+    end
+  endtask
+
+  protected function void step();
+    if (bus.rst_n !== 1'b1) begin
+      if (!in_reset) reset_start();
+      in_reset = 1'b1;
+      return;
+    end
+    if (in_reset) first_cycle();
+    in_reset = 1'b0;
+
+    stalls();
+    apb();
+    if (bus.dec_desc_tvalid === 1'b1 && bus.dec_desc_tready === 1'b1) dec_descriptor();
+    if (bus.llr_tvalid === 1'b1 && bus.llr_tready === 1'b1) llr_slot();
+    if (bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready === 1'b1 && bus.dec_out_tlast === 1'b1)
+    begin
+      dec_finished++;
+      if (dec_in_flight.size() > 0) void'(dec_in_flight.pop_front());
+    end
+    if (bus.enc_desc_tvalid === 1'b1 && bus.enc_desc_tready === 1'b1) enc_descriptor();
+    if (bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready === 1'b1)
+      info_in_packet = bus.enc_in_tlast !== 1'b1;
+    if (bus.enc_out_tvalid === 1'b1 && bus.enc_out_tready === 1'b1 && bus.enc_out_tlast === 1'b1)
+      enc_in_flight--;
+    pair_frames();
+  endfunction
+
+  // Reset
+
+  protected function void reset_start();
+    if ((dec_in_flight.size() > 0 || llr_in_packet) && (enc_in_flight > 0 || info_in_packet))
+      sample_reset(RESET_BOTH_IN_FLIGHT);
+    dec_unpaired.delete();
+    dec_in_flight.delete();
+    packets.delete();
+    llr_in_packet = 1'b0;
+    info_in_packet = 1'b0;
+    enc_in_flight = 0;
+    dec_started = 0;
+    dec_finished = 0;
+    previous_valid = 1'b0;
+    commit_state = 0;
+  endfunction
+
+  protected function void first_cycle();
+    if (bus.psel === 1'b1) sample_reset(FIRST_APB);
+    if (bus.dec_desc_tvalid === 1'b1 && bus.dec_desc_tready === 1'b1) sample_reset(FIRST_DEC_DESC);
+    if (bus.llr_tvalid === 1'b1 && bus.llr_tready === 1'b1) sample_reset(FIRST_LLR);
+    if (bus.enc_desc_tvalid === 1'b1 && bus.enc_desc_tready === 1'b1) sample_reset(FIRST_ENC_DESC);
+    if (bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready === 1'b1) sample_reset(FIRST_ENC_IN);
+  endfunction
+
+  protected function void sample_reset(int kind);
+    reset_event = kind;
+    cg_reset.sample();
+  endfunction
+
+  // Stalls inside a packet, and the egress holding the chain while a frame is in the stages
+
+  protected function void stalls();
+    if (llr_in_packet && bus.llr_tvalid !== 1'b1) sample_stall(STALL_LLR_GAP);
+    if (llr_in_packet && bus.llr_tvalid === 1'b1 && bus.llr_tready !== 1'b1)
+      sample_stall(STALL_LLR_BACKPRESSURE);
+    if (info_in_packet && bus.enc_in_tvalid !== 1'b1) sample_stall(STALL_INFO_GAP);
+    if (info_in_packet && bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready !== 1'b1)
+      sample_stall(STALL_INFO_BACKPRESSURE);
+    if (bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready !== 1'b1 && bus.advance !== 1'b1 &&
+        bus.llr_tvalid === 1'b1 && bus.llr_tready !== 1'b1 && dec_started >= dec_finished + 2)
+      sample_stall(STALL_EGRESS_MID_WINDOW);
+  endfunction
+
+  protected function void sample_stall(int kind);
+    stall_kind = kind;
+    cg_stall.sample();
+  endfunction
+
+  // Descriptors
+
+  // Error kind of a descriptor under the specification's rules, 0 when it is valid
+  protected function int descriptor_error(descriptor_t descriptor, output frame_t frame);
+    int bank = shared.active_bank;
+    int profile = int'(descriptor.profile);
+    int length = int'(descriptor.length);
+    int shorten = int'(descriptor.shorten);
+    int data_slots;
+    int capacity;
+    int bits;
+    frame.valid = 1'b0;
+    frame.accepted = bus.cycle;
+    frame.corrected = 0;
+    frame.columns = tb_profile_columns(bank, profile);
+    frame.memory = tb_profile_memory(bank, profile);
+    if (tb_profile_enabled(bank, profile) == 0) return ERROR_DISABLED;
+    if (length < MIN_FRAME) return ERROR_SHORT;
+    if (length > MAX_FRAME) return ERROR_LONG;
+    data_slots = length > frame.memory ? length - frame.memory : 0;
+    capacity   = data_slots * tb_profile_info_bits(bank, profile);
+    if (shorten > capacity) return ERROR_SHORTEN;
+    frame.valid = 1'b1;
+
+    bits = capacity - shorten;
+    columns = frame.columns;
+    length_min = length == MIN_FRAME;
+    length_tail = length <= frame.memory;
+    length_tail_next = length == frame.memory + 1;
+    length_max = length == MAX_FRAME;
+    bits_class = bits == 0 ? 0 : bits <= BEAT_W ? 1 : 2;
+    // The first shortened bit (index B) in data slot 0, or shortened bits in two slots or more
+    if (shorten == 0 || data_slots == 0) shorten_class = 0;
+    else if (bits < tb_profile_info_bits(bank, profile)) shorten_class = 1;
+    else if (bits / tb_profile_info_bits(bank, profile) < data_slots - 1) shorten_class = 2;
+    else shorten_class = 3;
+    return 0;
+  endfunction
+
+  protected function void sample_error(int dir, int kind);
+    direction  = dir;
+    error_kind = kind;
+    cg_error.sample();
+  endfunction
+
+  protected function void dec_descriptor();
+    descriptor_t descriptor = bus.dec_desc_tdata;
+    frame_t frame;
+    int kind = descriptor_error(descriptor, frame);
+    if (kind != 0) begin
+      sample_error(DECODER, kind);
+    end else begin
+      direction = DECODER;
+      cg_frame.sample();
+      foreach (board.dec_expected[n]) begin
+        tb_dec_job job = board.dec_expected[n];
+        if (job.descriptor != descriptor) continue;
+        if (job.early()) sample_error(DECODER, ERROR_EARLY);
+        if (job.missing()) sample_error(DECODER, ERROR_MISSING);
+        frame.corrected = job.corrected_ones + job.corrected_zeros;
+        break;
+      end
+    end
+    dec_unpaired.push_back(frame);
+    dec_in_flight.push_back(frame);
+  endfunction
+
+  protected function void enc_descriptor();
+    descriptor_t descriptor = bus.enc_desc_tdata;
+    frame_t frame;
+    int kind = descriptor_error(descriptor, frame);
+    if (kind != 0) begin
+      sample_error(ENCODER, kind);
+      return;
+    end
+    direction = ENCODER;
+    cg_frame.sample();
+    enc_in_flight++;
+    foreach (board.enc_expected[n]) begin
+      tb_enc_job job = board.enc_expected[n];
+      if (job.descriptor != descriptor) continue;
+      if (job.early()) sample_error(ENCODER, ERROR_EARLY);
+      if (job.missing()) sample_error(ENCODER, ERROR_MISSING);
+      break;
+    end
+  endfunction
+
+  // LLR packets, delimited by tlast, belong to the descriptors in order
+
+  protected function void llr_slot();
+    logic [LLR_W-1:0] value;
+    if (!llr_in_packet) begin
+      llr_packet.first = bus.cycle;
+      llr_packet.full_magnitude = 1'b1;
+      llr_in_packet = 1'b1;
+      dec_started++;
+    end
+    for (int s = 0; s < SLOT_SYMBOLS; s++) begin
+      value = bus.llr_tdata[LLR_W*s+:LLR_W];
+      if (value != LLR_W'(LLR_MAX) && value != LLR_W'(-LLR_MAX) && value != LLR_W'(-LLR_MAX - 1))
+        llr_packet.full_magnitude = 1'b0;
+    end
+    if (bus.llr_tlast === 1'b1) begin
+      llr_packet.last = bus.cycle;
+      packets.push_back(llr_packet);
+      llr_in_packet = 1'b0;
+    end
+  endfunction
+
+  protected function void pair_frames();
+    frame_t  frame;
+    packet_t packet;
+    while (dec_unpaired.size() > 0 && packets.size() > 0) begin
+      frame  = dec_unpaired.pop_front();
+      packet = packets.pop_front();
+      if (frame.valid && previous_valid && packet.first == previous_last + 1) begin
+        memory_change = frame.memory != previous_memory;
+        columns = frame.columns;
+        cg_back_to_back.sample();
+      end
+      if (frame.valid && packet.full_magnitude && frame.corrected >= longint'(frame.columns)) begin
+        columns = frame.columns;
+        cg_channel.sample();
+      end
+      previous_valid = frame.valid;
+      previous_columns = frame.columns;
+      previous_memory = frame.memory;
+      previous_last = packet.last;
+    end
+  endfunction
+
+  // Registers
+
+  protected function void apb();
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] status;
+    int bank;
+    if (bus.psel !== 1'b1 || bus.penable !== 1'b1 || bus.pready !== 1'b1) return;
+    address = bus.paddr;
+
+    // Table writes refused because the bank is locked
+    if (bus.pwrite === 1'b1 && address >= ADDR_TABLE && bus.pslverr === 1'b1) begin
+      bank = int'(address[10]);
+      commit_event = bank == shared.active_bank ? LOCKED_ACTIVE_WRITE : LOCKED_INACTIVE_WRITE;
+      cg_commit.sample();
+    end
+
+    if (bus.pwrite === 1'b1 && address == ADDR_CTRL && bus.pstrb[0] === 1'b1 &&
+        bus.pwdata[CTRL_COMMIT] === 1'b1 && commit_state == 0) begin
+      commit_state = 1;
+      commit_old_bank = shared.active_bank;
+      commit_cycle = bus.cycle;
+    end
+
+    if (bus.pwrite !== 1'b0 || address != ADDR_STATUS || commit_state == 0) return;
+    status = bus.prdata;
+    if (commit_state == 1) begin
+      if (status[STATUS_COMMIT_PENDING] === 1'b0) commit_state = 2;
+      return;
+    end
+
+    // ACTIVE_BANK follows one cycle after the commit, so the read after pending cleared decides
+    commit_state = 0;
+    if (status[STATUS_COMMIT_ERROR] === 1'b1) begin
+      case (int'(status[STATUS_ERROR_RULE+:3]))
+        1: commit_event = COMMIT_REFUSED_RULE_1;
+        2: commit_event = COMMIT_REFUSED_RULE_2;
+        3: commit_event = COMMIT_REFUSED_RULE_3;
+        4: commit_event = COMMIT_REFUSED_RULE_4;
+        default: return;
+      endcase
+      cg_commit.sample();
+    end else if (int'(status[STATUS_ACTIVE_BANK]) != commit_old_bank) begin
+      foreach (dec_in_flight[n]) begin
+        if (dec_in_flight[n].valid && dec_in_flight[n].accepted < commit_cycle) begin
+          commit_event = COMMIT_OLD_BANK_DECODING;
+          cg_commit.sample();
+          break;
+        end
+      end
+    end
+  endfunction
+endclass
