@@ -43,6 +43,7 @@ class tb_tests;
       "latency": latency_rounds(tb_scoreboard::LATENCY_CONTINUOUS);
       "latency_gaps": latency_rounds(tb_scoreboard::LATENCY_GAPS);
       "throughput": test_throughput();
+      "back_to_back": test_back_to_back();
       default: begin
         env.shared.error($sformatf("unknown test '%s'", name));
         env.report();
@@ -803,5 +804,72 @@ class tb_tests;
     coded_rate = real'(env.board.coded_slots) / real'(span);
     $display("encoder output: %0d coded slots in %0d cycles, %.2f%% of cycles",
              env.board.coded_slots, span, 100.0 * coded_rate);
+  endtask
+
+  // Back-to-back frames with continuous input: every ordered pair of K, then 32-slot frames
+
+  // K of a profile image from its CFG word
+  function int image_columns(int image);
+    return 6 * (int'(tb_image_word(image, 0) >> 4 & 3) + 1);
+  endfunction
+
+  task test_back_to_back();
+    // Each ordered pair of the four K follows once in this walk
+    int walk[$] = '{0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3, 0};
+    int entries[PROFILES];
+    int by_k[4][$];
+    int used[$];
+    int profile;
+    int length;
+    int shorten;
+    int k;
+    if (frames == 0) frames = 12;
+
+    // Two images of each K where the build has them, the second of another memory
+    foreach (env.usable[n]) begin
+      k = image_columns(env.usable[n]) / 6 - 1;
+      if (by_k[k].size() < 2) by_k[k].push_back(env.usable[n]);
+    end
+    foreach (entries[p]) entries[p] = -1;
+    for (int p = 0; p < PROFILES; p++) begin
+      k = p % 4;
+      if (by_k[k].size() == 0) begin
+        env.shared.error($sformatf("no profile image with K = %0d", 6 * (k + 1)));
+        continue;
+      end
+      entries[p] = by_k[k][(p/4)%by_k[k].size()];
+    end
+    env.load_bank(entries);
+    env.commit();
+    all_stalls(0, 1);
+
+    // Two rounds of the walk, the second with the other image of each K
+    for (int round = 0; round < 2; round++) begin
+      env.llr.stall.paused = 1'b1;
+      foreach (walk[n]) begin
+        profile = walk[n] + 4 * round;
+        env.frame_size(profile, n % 3 == 0 ? SIZE_ONE_BEAT : SIZE_BEATS, length, shorten);
+        env.submit_dec(env.make_dec(
+                       profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_NORMAL, 0));
+        env.submit_enc(env.make_enc(profile, length, shorten, SHAPE_NORMAL, 0));
+      end
+      env.cycles(64);
+      env.llr.stall.paused = 1'b0;
+      env.drain();
+    end
+
+    // 32-slot frames back to back fill a stage's record queue as far as they can
+    for (int n = 0; n < PROFILES; n++) begin
+      if (tb_profile_memory(env.shared.active_bank, n) < MIN_FRAME) used.push_back(n);
+    end
+    if (used.size() == 0) for (int n = 0; n < PROFILES; n++) used.push_back(n);
+    env.llr.stall.paused = 1'b1;
+    for (int n = 0; n < frames; n++) begin
+      profile = used[n%used.size()];
+      env.submit_dec(env.make_dec(profile, MIN_FRAME, 0, CHANNEL_AWGN, 3.0, SHAPE_NORMAL, 0));
+    end
+    env.cycles(64);
+    env.llr.stall.paused = 1'b0;
+    env.drain();
   endtask
 endclass

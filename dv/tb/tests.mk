@@ -22,7 +22,7 @@ TB_PROFILES := $(TB_DIR)/profiles.txt
 
 # Test and seed of every Verilator run, and of the runs in the simulator with their sizes
 TB_RUNS := registers:1 loopback:2 random:3 errors:4 commit:5 reset:6 corner:7 latency:8 \
-  latency_gaps:10 throughput:9
+  latency_gaps:10 throughput:9 back_to_back:11
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
