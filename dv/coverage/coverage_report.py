@@ -197,7 +197,7 @@ def main():
     for (path, *_), count in branch_hits.items():
         per_file[path][2] += 1
         per_file[path][3] += count > 0
-    print(f"{'file':34} {'lines':>13} {'branches':>13}")
+    print(f"{'file':34} {'lines':>18} {'branches':>19}")
     order = sorted(per_file, key=lambda path: percent(per_file[path][1], per_file[path][0]))
     for path in order:
         lines, lines_hit, branches, branches_hit = per_file[path]
