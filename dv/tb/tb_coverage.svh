@@ -35,6 +35,7 @@ class tb_coverage;
   localparam int STALL_INFO_GAP = 3;
   localparam int STALL_INFO_BACKPRESSURE = 4;
   localparam int STALL_EGRESS_MID_WINDOW = 5;
+  localparam int EGRESS_HOLD = 32;
 
   localparam int COMMIT_OLD_BANK_DECODING = 1;
   localparam int COMMIT_REFUSED_RULE_1 = 2;
@@ -145,7 +146,9 @@ class tb_coverage;
     }
   endgroup
 
-  // Every LLR at magnitude 15 and at least K wrong channel decisions corrected
+  // Every LLR at magnitude 15 and at least three wrong channel decisions corrected. The symbols of
+  // one check include all three parity columns, which are never forced, so a wrong check gives at
+  // least three corrections while a single wrong symbol gives one.
   covergroup cg_channel;
     full_magnitude: coverpoint columns {bins wrong_check_corrected = {[1 : MAX_COLUMNS]};}
   endgroup
@@ -161,6 +164,7 @@ class tb_coverage;
   protected int enc_in_flight;
   protected longint unsigned dec_started;
   protected longint unsigned dec_finished;
+  protected int egress_held;
   protected bit previous_valid;
   protected int previous_memory;
   protected longint unsigned previous_last;
@@ -255,9 +259,12 @@ class tb_coverage;
     if (info_in_packet && bus.enc_in_tvalid !== 1'b1) sample_stall(STALL_INFO_GAP);
     if (info_in_packet && bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready !== 1'b1)
       sample_stall(STALL_INFO_BACKPRESSURE);
+    // LLR gaps are shorter than this, so only the egress holds the decoder for so long
     if (bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready !== 1'b1 && bus.advance !== 1'b1 &&
-        bus.llr_tvalid === 1'b1 && bus.llr_tready !== 1'b1 && dec_started >= dec_finished + 2)
-      sample_stall(STALL_EGRESS_MID_WINDOW);
+        dec_started >= dec_finished + 2)
+      egress_held++;
+    else egress_held = 0;
+    if (egress_held == EGRESS_HOLD) sample_stall(STALL_EGRESS_MID_WINDOW);
   endfunction
 
   protected function void sample_stall(int kind);
@@ -385,7 +392,7 @@ class tb_coverage;
         columns = frame.columns;
         cg_back_to_back.sample();
       end
-      if (frame.valid && packet.full_magnitude && frame.corrected >= longint'(frame.columns)) begin
+      if (frame.valid && packet.full_magnitude && frame.corrected >= ROWS) begin
         columns = frame.columns;
         cg_channel.sample();
       end
