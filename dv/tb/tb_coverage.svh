@@ -392,7 +392,7 @@ class tb_coverage;
         columns = frame.columns;
         cg_back_to_back.sample();
       end
-      if (frame.valid && packet.full_magnitude && frame.corrected >= ROWS) begin
+      if (frame.valid && packet.full_magnitude && frame.corrected >= longint'(ROWS)) begin
         columns = frame.columns;
         cg_channel.sample();
       end
