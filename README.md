@@ -43,15 +43,18 @@ tools/      everything specific to the team's synthesis, simulation, layout and
 ## Build and test
 
 ```
-make lint elab test
+make lint elab test coverage
 ```
 
 `make lint` runs Verilator `-Wall`, slang and the Verible format check on every
 shipped build. `make elab` reads each build into synthesis and refuses latches,
 combinational loops, undriven and multiply driven nets. `make test` runs the
 self-checking tests and ends with one summary line. Known failing tests are
-listed in `dv/known_issues.txt` with their reasons. `.ci/run` installs what it
-needs and calls the same command.
+listed in `dv/known_issues.txt` with their reasons. `make coverage` merges the
+line and branch coverage that every Verilator test run writes, measures it over
+the shipped RTL, reports the test plan's cover points and fails below 90% of
+lines or branches or on a missed cover point (see `dv/coverage/README.rst`).
+`.ci/run` installs what it needs and calls the same command.
 
 ## Results
 
@@ -72,6 +75,7 @@ slow corner and 3.125 ns.
 | layout of `hv_llr_ingress` | fails: 1,151 router DRC violations at the pins of its register-file macros | `make pnr-hv_llr_ingress` |
 | formal proofs | 11 of 11 pass (9 unbounded, 2 bounded) | `make formal` |
 | mutants | 25 killed, 2 waived as equivalent, 1 survivor | `make mutants` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | not yet measured in full: with the unit tests' data alone 99.63% of lines (802 of 805) and 99.63% of branches (532 of 534) after 20 exclusions; the top-level tests' data and cover points are missing | `make coverage` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
@@ -80,7 +84,8 @@ layout run. The full size goes through `make synth` only.
 
 ## Not yet done
 
-- Line and branch coverage has no target yet.
+- `make coverage` fails until every Verilator test run writes its coverage
+  data, and the top-level tests have not yet run with coverage.
 - `make pnr` fails on `hv_llr_ingress`, whose macros do not route clean.
   The gate-level test and the start-from-X check are not run yet. The
   full-size design is synthesized with the stage built once and the top
