@@ -5,7 +5,7 @@ TB_DIR := $(BUILD)/tb
 TB_TIMEOUT := 900
 
 # Testbench and the model library without its command-line harness
-TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv
+TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv
 TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
 # Every checker of the build, as its lint reads them
@@ -26,7 +26,7 @@ tb.options_off.profiles := layout
 
 # Test and seed of every Verilator run per build, and of the runs in the simulator with their sizes
 TB_RUNS := registers:1 loopback:2 random:3 errors:4 commit:5 reset:6 corner:7 latency:8 \
-  latency_gaps:10 throughput:9
+  latency_gaps:10 throughput:9 back_to_back:11
 TB_RUNS_full = $(TB_RUNS)
 TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:36 corner:37 latency:38 \
   latency_gaps:40 throughput:39

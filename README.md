@@ -106,6 +106,7 @@ slow corner and 3.125 ns.
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
 | mutants | 26 killed, 2 waived as equivalent, none surviving (the record-queue row, which survived `make test-stage`, run again alone against its proof) | `make mutants`, `dv/mutants/run.sh --row` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | not yet measured in full: with the unit tests' data alone 99.63% of lines (802 of 805) and 99.63% of branches (532 of 534) after 20 exclusions; the top-level tests' data and cover points are missing | `make coverage` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
