@@ -4,18 +4,27 @@ COVERAGE_DATA := $(BUILD)/coverage
 COVERAGE_OUTPUT := $(BUILD)/coverage-report
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
+CI_TARGETS += coverage
 VERILATOR_COVERAGE ?= verilator_coverage
 REQUIRED_TOOLS += $(VERILATOR_COVERAGE)
 
 # Shipped RTL: everything under rtl/ but the checkers and the macro simulation models
 COVERAGE_RTL := $(filter-out rtl/check/% rtl/prim/macro/%,$(sort $(shell find rtl -name '*.sv')))
 
-# Tests that run no Verilator model: the C++ model, the profile builder and the simulator runs
-COVERAGE_NO_DATA := model profiles tb_sim_%
+# Tests that write no Verilator data: the C++ model, the profile builder, the simulator runs, and the
+# top-level runs, whose hierarchical model Verilator cannot write coverage for
+COVERAGE_NO_DATA := model profiles tb_%
+
+# The top-level runs count the test plan's cover points themselves and print them in their logs.
+# The record-queue point is printed only when a stage reaches it.
+COVERAGE_LOGS = $(foreach build,$(TB_BUILDS),$(foreach run,$(TB_RUNS_$(build)), \
+  $(BUILD)/$(tb.$(build).prefix)$(call run_test,$(run))/$(call run_seed,$(run)).log))
+COVERAGE_EXPECTED := most_records_held
 COVERAGE_TESTS = $(sort $(filter-out $(COVERAGE_NO_DATA),$(TESTS)))
 
 .PHONY: coverage
 coverage:
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DATA) --output $(COVERAGE_OUTPUT) \
 	  --tests "$(COVERAGE_TESTS)" --rtl "$(COVERAGE_RTL)" --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --target $(COVERAGE_TARGET) --merge $(VERILATOR_COVERAGE)
+	  --target $(COVERAGE_TARGET) --merge $(VERILATOR_COVERAGE) --cover-logs "$(COVERAGE_LOGS)" \
+	  --cover-expected "$(COVERAGE_EXPECTED)"

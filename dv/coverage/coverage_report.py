@@ -11,6 +11,7 @@ from collections import defaultdict
 
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER = re.compile(r"^cover (\S+) (\d+)$")
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\t+(\S.*)$")
 LINE_KINDS = {"block", "case", "if", "else", "elsif"}
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else", "case"}
@@ -83,6 +84,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--merge", default="verilator_coverage")
+    parser.add_argument("--cover-logs", default="", help="logs of the runs that report cover points")
+    parser.add_argument("--cover-expected", default="", help="points reported only when hit")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -131,6 +134,23 @@ def main():
     line_excluded = set()
     branch_excluded = set()
     covers = defaultdict(int)
+    # Cover points that the top-level testbench counts and prints as "cover NAME HITS"
+    for name in args.cover_expected.split():
+        covers[name] += 0
+    for path in args.cover_logs.split():
+        if not os.path.exists(path):
+            problems.append(f"no log of a run that reports cover points: {path}")
+            continue
+        reported = 0
+        with open(path, encoding="latin-1") as handle:
+            for raw in handle:
+                match = COVER.match(raw.rstrip("\n"))
+                if match:
+                    covers[match.group(1)] += int(match.group(2))
+                    reported += 1
+        if reported == 0:
+            problems.append(f"no cover points in {path}")
+
     with open(merged, encoding="latin-1") as handle:
         for number, raw in enumerate(handle, 1):
             text = raw.rstrip("\n")

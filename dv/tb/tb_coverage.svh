@@ -56,7 +56,6 @@ class tb_coverage;
   int direction;
   int columns;
   int previous_columns;
-  bit memory_change;
   bit length_min;
   bit length_tail;
   bit length_tail_next;
@@ -68,90 +67,137 @@ class tb_coverage;
   int commit_event;
   int reset_event;
 
-  covergroup cg_frame;
-    frame_direction: coverpoint direction {bins decoder = {DECODER}; bins encoder = {ENCODER};}
-    check_degree: coverpoint columns {
-      bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};
-    }
-    length_32: coverpoint length_min {bins yes = {1};}
-    length_in_tail: coverpoint length_tail {bins yes = {1};}
-    length_tail_plus_one: coverpoint length_tail_next {bins yes = {1};}
-    length_4096: coverpoint length_max {bins yes = {1};}
-    user_bits: coverpoint bits_class {bins zero = {0}; bins one_beat = {1}; bins beats = {2};}
-    shortening: coverpoint shorten_class {
-      bins none = {0}; bins first_slot = {1}; bins several_slots = {2};
-    }
-    k: cross frame_direction, check_degree;
-    n_32: cross frame_direction, length_32;
-    n_in_tail: cross frame_direction, length_in_tail;
-    n_tail_plus_one: cross frame_direction, length_tail_plus_one;
-    n_4096: cross frame_direction, length_4096;
-    b: cross frame_direction, user_bits;
-    s: cross frame_direction, shortening;
-  endgroup
+  // Every cover point by name, with its hits in this run. Verilator cannot write the coverage of
+  // the hierarchical top-level model, so the points are counted here and printed at the end of the
+  // run, where make coverage reads them.
+  protected int unsigned hits[string];
+  protected string points[$];
 
-  // Decoder frames whose first LLR slot follows the previous frame's last slot at once
-  covergroup cg_back_to_back;
-    previous_k: coverpoint previous_columns {
-      bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};
-    }
-    next_k: coverpoint columns {bins k6 = {6}; bins k12 = {12}; bins k18 = {18}; bins k24 = {24};}
-    k_pair: cross previous_k, next_k;
-    memory: coverpoint memory_change {bins changed = {1};}
-  endgroup
+  protected function void add_point(string name);
+    points.push_back(name);
+    hits[name] = 0;
+  endfunction
 
-  covergroup cg_error;
-    error_direction: coverpoint direction {bins decoder = {DECODER}; bins encoder = {ENCODER};}
-    kind: coverpoint error_kind {
-      bins disabled_profile = {ERROR_DISABLED};
-      bins length_below_32 = {ERROR_SHORT};
-      bins length_above_4096 = {ERROR_LONG};
-      bins shorten_too_large = {ERROR_SHORTEN};
-      bins tlast_early = {ERROR_EARLY};
-      bins tlast_missing = {ERROR_MISSING};
-    }
-    error: cross error_direction, kind;
-  endgroup
+  protected function void hit(string name);
+    if (!hits.exists(name)) $fatal(1, "cover point %s is not in the test plan", name);
+    hits[name]++;
+  endfunction
 
-  covergroup cg_stall;
-    stall: coverpoint stall_kind {
-      bins llr_gap_mid_frame = {STALL_LLR_GAP};
-      bins llr_backpressure_mid_frame = {STALL_LLR_BACKPRESSURE};
-      bins info_gap_mid_frame = {STALL_INFO_GAP};
-      bins info_backpressure_mid_frame = {STALL_INFO_BACKPRESSURE};
-      bins egress_stall_mid_window = {STALL_EGRESS_MID_WINDOW};
-    }
-  endgroup
+  function void report();
+    foreach (points[n]) $display("cover %s %0d", points[n], hits[points[n]]);
+  endfunction
 
-  covergroup cg_commit;
-    commit: coverpoint commit_event {
-      bins old_bank_still_decoding = {COMMIT_OLD_BANK_DECODING};
-      bins refused_rule_1 = {COMMIT_REFUSED_RULE_1};
-      bins refused_rule_2 = {COMMIT_REFUSED_RULE_2};
-      bins refused_rule_3 = {COMMIT_REFUSED_RULE_3};
-      bins refused_rule_4 = {COMMIT_REFUSED_RULE_4};
-      bins write_active_bank = {LOCKED_ACTIVE_WRITE};
-      bins write_locked_inactive_bank = {LOCKED_INACTIVE_WRITE};
-    }
-  endgroup
+  protected function void add_points();
+    string directions[2] = '{"decoder", "encoder"};
+    int degrees[4] = '{6, 12, 18, 24};
+    string errors[6] = '{
+        "disabled_profile",
+        "length_below_32",
+        "length_above_4096",
+        "shorten_too_large",
+        "tlast_early",
+        "tlast_missing"
+    };
+    foreach (directions[d]) begin
+      foreach (degrees[k]) add_point($sformatf("frame_%s_k%0d", directions[d], degrees[k]));
+      add_point({"frame_", directions[d], "_n_32"});
+      add_point({"frame_", directions[d], "_n_in_tail"});
+      add_point({"frame_", directions[d], "_n_tail_plus_one"});
+      add_point({"frame_", directions[d], "_n_4096"});
+      add_point({"frame_", directions[d], "_b_zero"});
+      add_point({"frame_", directions[d], "_b_one_beat"});
+      add_point({"frame_", directions[d], "_b_beats"});
+      add_point({"frame_", directions[d], "_s_none"});
+      add_point({"frame_", directions[d], "_s_first_slot"});
+      add_point({"frame_", directions[d], "_s_several_slots"});
+      foreach (errors[e]) add_point({"error_", directions[d], "_", errors[e]});
+    end
+    foreach (degrees[previous])
+    foreach (degrees[next])
+    add_point($sformatf("back_to_back_k%0d_k%0d", degrees[previous], degrees[next]));
+    add_point("back_to_back_memory_change");
+    add_point("stall_llr_gap_mid_frame");
+    add_point("stall_llr_backpressure_mid_frame");
+    add_point("stall_info_gap_mid_frame");
+    add_point("stall_info_backpressure_mid_frame");
+    add_point("stall_egress_mid_window");
+    add_point("commit_old_bank_still_decoding");
+    add_point("commit_refused_rule_1");
+    add_point("commit_refused_rule_2");
+    add_point("commit_refused_rule_3");
+    add_point("commit_refused_rule_4");
+    add_point("commit_write_active_bank");
+    add_point("commit_write_locked_inactive_bank");
+    add_point("reset_frames_in_flight_both_directions");
+    add_point("reset_first_cycle_apb");
+    add_point("reset_first_cycle_dec_desc");
+    add_point("reset_first_cycle_llr");
+    add_point("reset_first_cycle_enc_desc");
+    add_point("reset_first_cycle_enc_in");
+    add_point("wrong_check_full_magnitude");
+  endfunction
 
-  covergroup cg_reset;
-    reset: coverpoint reset_event {
-      bins frames_in_flight_both_directions = {RESET_BOTH_IN_FLIGHT};
-      bins first_cycle_apb = {FIRST_APB};
-      bins first_cycle_dec_desc = {FIRST_DEC_DESC};
-      bins first_cycle_llr = {FIRST_LLR};
-      bins first_cycle_enc_desc = {FIRST_ENC_DESC};
-      bins first_cycle_enc_in = {FIRST_ENC_IN};
-    }
-  endgroup
+  protected function void count_frame();
+    string prefix = direction == DECODER ? "frame_decoder" : "frame_encoder";
+    string bits_names[3] = '{"zero", "one_beat", "beats"};
+    string shorten_names[3] = '{"none", "first_slot", "several_slots"};
+    hit($sformatf("%s_k%0d", prefix, columns));
+    if (length_min) hit({prefix, "_n_32"});
+    if (length_tail) hit({prefix, "_n_in_tail"});
+    if (length_tail_next) hit({prefix, "_n_tail_plus_one"});
+    if (length_max) hit({prefix, "_n_4096"});
+    hit({prefix, "_b_", bits_names[bits_class]});
+    // Class 3 is shortening inside one later data slot, which the plan does not name
+    if (shorten_class < 3) hit({prefix, "_s_", shorten_names[shorten_class]});
+  endfunction
 
-  // Every LLR at magnitude 15 and at least three wrong channel decisions corrected. The symbols of
-  // one check include all three parity columns, which are never forced, so a wrong check gives at
-  // least three corrections while a single wrong symbol gives one.
-  covergroup cg_channel;
-    full_magnitude: coverpoint columns {bins wrong_check_corrected = {[1 : MAX_COLUMNS]};}
-  endgroup
+  protected function void count_error();
+    string names[6] = '{
+        "disabled_profile",
+        "length_below_32",
+        "length_above_4096",
+        "shorten_too_large",
+        "tlast_early",
+        "tlast_missing"
+    };
+    hit({direction == DECODER ? "error_decoder_" : "error_encoder_", names[error_kind-1]});
+  endfunction
+
+  protected function void count_stall();
+    string names[5] = '{
+        "llr_gap_mid_frame",
+        "llr_backpressure_mid_frame",
+        "info_gap_mid_frame",
+        "info_backpressure_mid_frame",
+        "egress_mid_window"
+    };
+    hit({"stall_", names[stall_kind-1]});
+  endfunction
+
+  protected function void count_commit();
+    string names[7] = '{
+        "old_bank_still_decoding",
+        "refused_rule_1",
+        "refused_rule_2",
+        "refused_rule_3",
+        "refused_rule_4",
+        "write_active_bank",
+        "write_locked_inactive_bank"
+    };
+    hit({"commit_", names[commit_event-1]});
+  endfunction
+
+  protected function void count_reset();
+    string names[6] = '{
+        "frames_in_flight_both_directions",
+        "first_cycle_apb",
+        "first_cycle_dec_desc",
+        "first_cycle_llr",
+        "first_cycle_enc_desc",
+        "first_cycle_enc_in"
+    };
+    hit({"reset_", names[reset_event-1]});
+  endfunction
 
   // Port state
   protected bit in_reset;
@@ -178,13 +224,7 @@ class tb_coverage;
     this.bus = bus;
     this.shared = shared;
     this.board = board;
-    cg_frame = new();
-    cg_back_to_back = new();
-    cg_error = new();
-    cg_stall = new();
-    cg_commit = new();
-    cg_reset = new();
-    cg_channel = new();
+    add_points();
   endfunction
 
   task run();
@@ -247,7 +287,7 @@ class tb_coverage;
 
   protected function void sample_reset(int kind);
     reset_event = kind;
-    cg_reset.sample();
+    count_reset();
   endfunction
 
   // Stalls inside a packet, and the egress holding the chain while a frame is in the stages
@@ -269,7 +309,7 @@ class tb_coverage;
 
   protected function void sample_stall(int kind);
     stall_kind = kind;
-    cg_stall.sample();
+    count_stall();
   endfunction
 
   // Descriptors
@@ -314,7 +354,7 @@ class tb_coverage;
   protected function void sample_error(int dir, int kind);
     direction  = dir;
     error_kind = kind;
-    cg_error.sample();
+    count_error();
   endfunction
 
   protected function void dec_descriptor();
@@ -325,7 +365,7 @@ class tb_coverage;
       sample_error(DECODER, kind);
     end else begin
       direction = DECODER;
-      cg_frame.sample();
+      count_frame();
       foreach (board.dec_expected[n]) begin
         tb_dec_job job = board.dec_expected[n];
         if (job.descriptor != descriptor) continue;
@@ -348,7 +388,7 @@ class tb_coverage;
       return;
     end
     direction = ENCODER;
-    cg_frame.sample();
+    count_frame();
     enc_in_flight++;
     foreach (board.enc_expected[n]) begin
       tb_enc_job job = board.enc_expected[n];
@@ -388,13 +428,14 @@ class tb_coverage;
       frame  = dec_unpaired.pop_front();
       packet = packets.pop_front();
       if (frame.valid && previous_valid && packet.first == previous_last + 1) begin
-        memory_change = frame.memory != previous_memory;
-        columns = frame.columns;
-        cg_back_to_back.sample();
+        hit($sformatf("back_to_back_k%0d_k%0d", previous_columns, frame.columns));
+        if (frame.memory != previous_memory) hit("back_to_back_memory_change");
       end
+      // Every LLR at magnitude 15 and at least three wrong channel decisions corrected. The symbols
+      // of one check include all three parity columns, which are never forced, so a wrong check gives
+      // at least three corrections while a single wrong symbol gives one.
       if (frame.valid && packet.full_magnitude && frame.corrected >= longint'(ROWS)) begin
-        columns = frame.columns;
-        cg_channel.sample();
+        hit("wrong_check_full_magnitude");
       end
       previous_valid = frame.valid;
       previous_columns = frame.columns;
@@ -416,7 +457,7 @@ class tb_coverage;
     if (bus.pwrite === 1'b1 && address >= ADDR_TABLE && bus.pslverr === 1'b1) begin
       bank = int'(address[10]);
       commit_event = bank == shared.active_bank ? LOCKED_ACTIVE_WRITE : LOCKED_INACTIVE_WRITE;
-      cg_commit.sample();
+      count_commit();
     end
 
     if (bus.pwrite === 1'b1 && address == ADDR_CTRL && bus.pstrb[0] === 1'b1 &&
@@ -443,12 +484,12 @@ class tb_coverage;
         4: commit_event = COMMIT_REFUSED_RULE_4;
         default: return;
       endcase
-      cg_commit.sample();
+      count_commit();
     end else if (int'(status[STATUS_ACTIVE_BANK]) != commit_old_bank) begin
       foreach (dec_in_flight[n]) begin
         if (dec_in_flight[n].valid && dec_in_flight[n].accepted < commit_cycle) begin
           commit_event = COMMIT_OLD_BANK_DECODING;
-          cg_commit.sample();
+          count_commit();
           break;
         end
       end

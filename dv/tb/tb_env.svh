@@ -823,6 +823,7 @@ class tb_env;
       );
     if (board.encoder_slots_timed > 0)
       $display("encoder timing: %0d slots checked", board.encoder_slots_timed);
+    coverage.report();
     if (shared.errors == 0 && assertion_failures == 0) begin
       $display("PASS");
     end else begin

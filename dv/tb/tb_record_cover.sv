@@ -9,8 +9,18 @@ module tb_record_cover
   // A record lives max(N + 8, W) advances, so frames of 32 slots back to back overlap this often
   localparam int unsigned MOST_RECORDS = (WINDOW + MIN_FRAME - 1) / MIN_FRAME;
 
-  most_records_held :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(held) >= MOST_RECORDS);
+  // Reported in the log, because Verilator cannot write the coverage of the hierarchical model
+  logic reported;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reported <= 1'b0;
+    end else if (!reported && $countones(held) >= MOST_RECORDS) begin
+      reported <= 1'b1;
+      $display("cover most_records_held 1");
+    end
+  end
+
 endmodule
 
 bind hv_record_queue tb_record_cover record_cover (
