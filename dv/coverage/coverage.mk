@@ -5,8 +5,8 @@ COVERAGE_OUTPUT := $(BUILD)/coverage-report
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 CI_TARGETS += coverage
-VERILATOR_COVERAGE ?= verilator_coverage
-REQUIRED_TOOLS += $(VERILATOR_COVERAGE)
+COVERAGE_MERGE ?= verilator_coverage
+REQUIRED_TOOLS += $(COVERAGE_MERGE)
 
 # Shipped RTL: everything under rtl/ but the checkers and the macro simulation models
 COVERAGE_RTL := $(filter-out rtl/check/% rtl/prim/macro/%,$(sort $(shell find rtl -name '*.sv')))
@@ -26,5 +26,5 @@ COVERAGE_TESTS = $(sort $(filter-out $(COVERAGE_NO_DATA),$(TESTS)))
 coverage:
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DATA) --output $(COVERAGE_OUTPUT) \
 	  --tests "$(COVERAGE_TESTS)" --rtl "$(COVERAGE_RTL)" --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --target $(COVERAGE_TARGET) --merge $(VERILATOR_COVERAGE) --cover-logs "$(COVERAGE_LOGS)" \
+	  --target $(COVERAGE_TARGET) --merge $(COVERAGE_MERGE) --cover-logs "$(COVERAGE_LOGS)" \
 	  --cover-expected "$(COVERAGE_EXPECTED)"
