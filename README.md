@@ -57,7 +57,7 @@ Coverage starts once the tests have ended, because it reads their data.
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on every shipped build |
 | `make elab` | each build read into synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every self-checking test, in parallel |
-| `make coverage` | line, branch and user coverage merged from the data that `make test` wrote |
+| `make coverage` | line and branch coverage merged from the data that `make test` wrote, and the test plan's cover points from the top-level run logs |
 | `make formal` | the formal proofs |
 | `make mutants` | the mutant table of `dv/mutants/` |
 
@@ -65,17 +65,19 @@ Coverage starts once the tests have ended, because it reads their data.
 `build/test/<name>.log`, and ends with `test: N passed, M failed`. A
 simulation model is built once and serves every run of it. Every Verilator
 model of a unit counts line, branch and user coverage, and each run writes its
-data to `build/coverage/<test>-<run>.dat`. The top-level testbench counts none
-yet, because Verilator 5.052 crashes while it writes the coverage of a model
-with hierarchical blocks (see `dv/known_issues.txt`). Known failing tests are listed in
-`dv/known_issues.txt` with their reasons and do not fail the suite. A single
+data to `build/coverage/<test>-<run>.dat`. The top-level testbench counts no
+line coverage, because Verilator 5.052 crashes while it writes the coverage of
+a model with hierarchical blocks (see `dv/known_issues.txt`). Its runs count
+the test plan's cover points themselves and print them in their logs. Known
+failing tests are listed in `dv/known_issues.txt` with their reasons and do
+not fail the suite. A single
 test runs with `make test-<name>`, for example `make test-tb_loopback`.
 
 The top-level testbench runs the full build, the layout build and the
 options-off build against the reference model, the last one at the layout
 size, and `dv/tb/README.rst` lists the tests of each. It has one Verilator
-model per shipped build, in `build/tb/<build>`, in which `hv_stage` is verilated once as a hierarchical
-block and instantiated twelve times. Its runs are listed as `test:seed` in
+model per shipped build, in `build/tb/<build>`, in which `hv_stage` is
+verilated once as a hierarchical block and instantiated twelve times. Its runs are listed as `test:seed` in
 `TB_RUNS` (full build), `TB_RUNS_layout` and `TB_RUNS_options_off` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
 and of every conditional operator as branches.
@@ -98,25 +100,49 @@ slow corner and 3.125 ns.
 | encoder throughput | one slot per cycle, back to back | `make test-enc` |
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
 | `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth` |
-| top at full size, stages apart | 260,006 cells, 44,970 um2, slack +140 ps (inside it the encoder gearbox path -59 ps with an ideal clock before buffering, see `dv/known_issues.txt`) | `make synth` |
+| top at full size, stages apart | 260,190 cells, 44,964 um2, slack +281 ps (least inside it +194 ps in the encoder, ideal clock before buffering) | `make synth` |
 | `hv_encoder` at full size | 91,080 cells, slack +183 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), routed netlist proved equal to its RTL (`hv_egress` and `hv_encoder` before their tlast masking) | `make pnr-UNIT`, `make equiv-UNIT` |
-| formal proofs | 18 of 18 pass (16 unbounded, 2 bounded), 3 min 15 s with three at a time | `make -j3 formal` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL | `make pnr` |
+| formal proofs | 18 of 18 pass (16 unbounded, 2 bounded), 228 s on two cores | `make formal` |
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
-| mutants | 26 killed, 2 waived as equivalent, none surviving (the record-queue row, which survived `make test-stage`, run again alone against its proof) | `make mutants`, `dv/mutants/run.sh --row` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | not yet measured in full: with the unit tests' data alone 99.63% of lines (802 of 805) and 99.63% of branches (532 of 534) after 20 exclusions; the top-level tests' data and cover points are missing | `make coverage` |
+| mutants, 30 one-line faults | 28 killed, 2 waived as equivalent, none surviving, 290 s on two cores | `make mutants` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.60% of lines (749 of 752) and 99.61% of branches (510 of 512) from the unit tests, 16 exclusions; 77 of 77 cover points hit in the top-level runs | `make coverage` |
+| CI on two cores, clean clone, empty HOME (aim: 75 minutes) | 2,133 s: lint 585 s, test 1,988 s, formal 228 s and mutants 290 s, side by side | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
 `syn/`, because even the reduced twelve-stage block is far past the size of one
 layout run. The full size goes through `make synth` only.
 
-## Not yet done
+## Release 1.0
 
-- Line and branch coverage has no target yet.
-- The full-size design is synthesized with the stage built once and the top
-  around it (`make synth`); see `syn/README.rst`.
-- The top-level testbench does not run the options-off build yet.
-- Known failing tests and weaknesses are listed in `dv/known_issues.txt`.
+Release 1.0 contains the encoder, the twelve-stage decoder with every unit of
+the architecture, the APB4 register file with its two table banks and
+statistics counters, the three build options and the layout build, and the
+register header in `sw/`. It also contains the verification behind the results
+above: the C++ reference model, the unit testbenches, the top-level testbench
+on the full, layout and options-off builds, the formal proofs, the mutant table
+and the coverage target. The results table was filled from the targets it
+names, run on the RTL of this release, except the model accuracy (the C++ model
+has not changed) and the full-size synthesis of units whose logic has not
+changed since their last run, which `syn/README.rst` lists.
+
+Known issues, none of which corrupts data or hangs the block (details in
+`dv/known_issues.txt`):
+
+- The layout-build K = 24 test profile keeps 4-cycles, because no 4-cycle-free
+  table with δ = 2 and M ≤ 32 was found. It affects that profile's error rate
+  only, and it decodes as the model predicts.
+- The top-level testbench counts no line or branch coverage, because Verilator
+  5.052 crashes while it writes the coverage of a model with hierarchical
+  blocks. Line and branch figures come from the unit tests, and the cover
+  points from the top-level runs.
+
+Not run:
+
+- Layout at full size. The full-size design is synthesized with the stage built
+  once and the top around it (`make synth`), see `syn/README.rst`.
+- Gate-level simulation of the routed netlists, of the full-size build, and
+  with timing. `make gate` simulates the synthesized layout-build netlist.
