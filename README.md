@@ -139,6 +139,9 @@ Known issues, none of which corrupts data or hangs the block (details in
   5.052 crashes while it writes the coverage of a model with hierarchical
   blocks. Line and branch figures come from the unit tests, and the cover
   points from the top-level runs.
+- Two review notes: some helper functions are still defined in more than one
+  unit, and the old encoder RTL was not proved equal to the encoder with the
+  shared descriptor queue (its old and new netlists were).
 
 Not run:
 
