@@ -109,6 +109,7 @@ slow corner and 3.125 ns.
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
 | mutants, 30 one-line faults | 28 killed, 2 waived as equivalent, none surviving, 290 s on two cores | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.60% of lines (749 of 752) and 99.61% of branches (510 of 512) from the unit tests, 16 exclusions; 77 of 77 cover points hit in the top-level runs | `make coverage` |
+| lint, elab and test on eight cores, clean clone (aim: 10 minutes) | 538 s, 37 tests passed | `make -j8 lint elab test` |
 | CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 668 s: lint 429 s, test 647 s, formal 229 s and mutants 248 s, side by side, every piece passed | `bash .ci/run` |
 | CI on two cores, clean clone, empty HOME (aim: 75 minutes) | 2,133 s: lint 585 s, test 1,988 s, formal 228 s and mutants 290 s, side by side; coverage failed in that run on a stale exclusion and one cover point, both mended before the eight-core run | `taskset -c 0,1 bash .ci/run` |
 
