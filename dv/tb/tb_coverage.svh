@@ -62,10 +62,6 @@ class tb_coverage;
   bit length_max;
   int bits_class;
   int shorten_class;
-  int error_kind;
-  int stall_kind;
-  int commit_event;
-  int reset_event;
 
   // Every cover point by name, with its hits in this run. Verilator cannot write the coverage of
   // the hierarchical top-level model, so the points are counted here and printed at the end of the
@@ -151,7 +147,7 @@ class tb_coverage;
     if (shorten_class < 3) hit({prefix, "_s_", shorten_names[shorten_class]});
   endfunction
 
-  protected function void count_error();
+  protected function void count_error(int dir, int kind);
     string names[6] = '{
         "disabled_profile",
         "length_below_32",
@@ -160,10 +156,10 @@ class tb_coverage;
         "tlast_early",
         "tlast_missing"
     };
-    hit({direction == DECODER ? "error_decoder_" : "error_encoder_", names[error_kind-1]});
+    hit({dir == DECODER ? "error_decoder_" : "error_encoder_", names[kind-1]});
   endfunction
 
-  protected function void count_stall();
+  protected function void count_stall(int kind);
     string names[5] = '{
         "llr_gap_mid_frame",
         "llr_backpressure_mid_frame",
@@ -171,10 +167,10 @@ class tb_coverage;
         "info_backpressure_mid_frame",
         "egress_mid_window"
     };
-    hit({"stall_", names[stall_kind-1]});
+    hit({"stall_", names[kind-1]});
   endfunction
 
-  protected function void count_commit();
+  protected function void count_commit(int kind);
     string names[7] = '{
         "old_bank_still_decoding",
         "refused_rule_1",
@@ -184,10 +180,10 @@ class tb_coverage;
         "write_active_bank",
         "write_locked_inactive_bank"
     };
-    hit({"commit_", names[commit_event-1]});
+    hit({"commit_", names[kind-1]});
   endfunction
 
-  protected function void count_reset();
+  protected function void count_reset(int kind);
     string names[6] = '{
         "frames_in_flight_both_directions",
         "first_cycle_apb",
@@ -196,7 +192,7 @@ class tb_coverage;
         "first_cycle_enc_desc",
         "first_cycle_enc_in"
     };
-    hit({"reset_", names[reset_event-1]});
+    hit({"reset_", names[kind-1]});
   endfunction
 
   // Port state
@@ -264,7 +260,7 @@ class tb_coverage;
 
   protected function void reset_start();
     if ((dec_in_flight.size() > 0 || llr_in_packet) && (enc_in_flight > 0 || info_in_packet))
-      sample_reset(RESET_BOTH_IN_FLIGHT);
+      count_reset(RESET_BOTH_IN_FLIGHT);
     dec_unpaired.delete();
     dec_in_flight.delete();
     packets.delete();
@@ -279,38 +275,28 @@ class tb_coverage;
 
   protected function void first_cycle();
     // An offer counts, because enc_in_tready stays low until an encoder descriptor is accepted
-    if (bus.psel === 1'b1) sample_reset(FIRST_APB);
-    if (bus.dec_desc_tvalid === 1'b1) sample_reset(FIRST_DEC_DESC);
-    if (bus.llr_tvalid === 1'b1) sample_reset(FIRST_LLR);
-    if (bus.enc_desc_tvalid === 1'b1) sample_reset(FIRST_ENC_DESC);
-    if (bus.enc_in_tvalid === 1'b1) sample_reset(FIRST_ENC_IN);
-  endfunction
-
-  protected function void sample_reset(int kind);
-    reset_event = kind;
-    count_reset();
+    if (bus.psel === 1'b1) count_reset(FIRST_APB);
+    if (bus.dec_desc_tvalid === 1'b1) count_reset(FIRST_DEC_DESC);
+    if (bus.llr_tvalid === 1'b1) count_reset(FIRST_LLR);
+    if (bus.enc_desc_tvalid === 1'b1) count_reset(FIRST_ENC_DESC);
+    if (bus.enc_in_tvalid === 1'b1) count_reset(FIRST_ENC_IN);
   endfunction
 
   // Stalls inside a packet, and the egress holding the chain while a frame is in the stages
 
   protected function void stalls();
-    if (llr_in_packet && bus.llr_tvalid !== 1'b1) sample_stall(STALL_LLR_GAP);
+    if (llr_in_packet && bus.llr_tvalid !== 1'b1) count_stall(STALL_LLR_GAP);
     if (llr_in_packet && bus.llr_tvalid === 1'b1 && bus.llr_tready !== 1'b1)
-      sample_stall(STALL_LLR_BACKPRESSURE);
-    if (info_in_packet && bus.enc_in_tvalid !== 1'b1) sample_stall(STALL_INFO_GAP);
+      count_stall(STALL_LLR_BACKPRESSURE);
+    if (info_in_packet && bus.enc_in_tvalid !== 1'b1) count_stall(STALL_INFO_GAP);
     if (info_in_packet && bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready !== 1'b1)
-      sample_stall(STALL_INFO_BACKPRESSURE);
+      count_stall(STALL_INFO_BACKPRESSURE);
     // LLR gaps are shorter than this, so only the egress holds the decoder for so long
     if (bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready !== 1'b1 && bus.advance !== 1'b1 &&
         dec_started >= dec_finished + 2)
       egress_held++;
     else egress_held = 0;
-    if (egress_held == EGRESS_HOLD) sample_stall(STALL_EGRESS_MID_WINDOW);
-  endfunction
-
-  protected function void sample_stall(int kind);
-    stall_kind = kind;
-    count_stall();
+    if (egress_held == EGRESS_HOLD) count_stall(STALL_EGRESS_MID_WINDOW);
   endfunction
 
   // Descriptors
@@ -352,26 +338,20 @@ class tb_coverage;
     return 0;
   endfunction
 
-  protected function void sample_error(int dir, int kind);
-    direction  = dir;
-    error_kind = kind;
-    count_error();
-  endfunction
-
   protected function void dec_descriptor();
     descriptor_t descriptor = bus.dec_desc_tdata;
     frame_t frame;
     int kind = descriptor_error(descriptor, frame);
     if (kind != 0) begin
-      sample_error(DECODER, kind);
+      count_error(DECODER, kind);
     end else begin
       direction = DECODER;
       count_frame();
       foreach (board.dec_expected[n]) begin
         tb_dec_job job = board.dec_expected[n];
         if (job.descriptor != descriptor) continue;
-        if (job.early()) sample_error(DECODER, ERROR_EARLY);
-        if (job.missing()) sample_error(DECODER, ERROR_MISSING);
+        if (job.early()) count_error(DECODER, ERROR_EARLY);
+        if (job.missing()) count_error(DECODER, ERROR_MISSING);
         frame.corrected = job.corrected_ones + job.corrected_zeros;
         break;
       end
@@ -385,7 +365,7 @@ class tb_coverage;
     frame_t frame;
     int kind = descriptor_error(descriptor, frame);
     if (kind != 0) begin
-      sample_error(ENCODER, kind);
+      count_error(ENCODER, kind);
       return;
     end
     direction = ENCODER;
@@ -394,8 +374,8 @@ class tb_coverage;
     foreach (board.enc_expected[n]) begin
       tb_enc_job job = board.enc_expected[n];
       if (job.descriptor != descriptor) continue;
-      if (job.early()) sample_error(ENCODER, ERROR_EARLY);
-      if (job.missing()) sample_error(ENCODER, ERROR_MISSING);
+      if (job.early()) count_error(ENCODER, ERROR_EARLY);
+      if (job.missing()) count_error(ENCODER, ERROR_MISSING);
       break;
     end
   endfunction
@@ -457,8 +437,7 @@ class tb_coverage;
     // Table writes refused because the bank is locked
     if (bus.pwrite === 1'b1 && address >= ADDR_TABLE && bus.pslverr === 1'b1) begin
       bank = int'(address[10]);
-      commit_event = bank == shared.active_bank ? LOCKED_ACTIVE_WRITE : LOCKED_INACTIVE_WRITE;
-      count_commit();
+      count_commit(bank == shared.active_bank ? LOCKED_ACTIVE_WRITE : LOCKED_INACTIVE_WRITE);
     end
 
     if (bus.pwrite === 1'b1 && address == ADDR_CTRL && bus.pstrb[0] === 1'b1 &&
@@ -479,18 +458,16 @@ class tb_coverage;
     commit_state = 0;
     if (status[STATUS_COMMIT_ERROR] === 1'b1) begin
       case (int'(status[STATUS_ERROR_RULE+:3]))
-        1: commit_event = COMMIT_REFUSED_RULE_1;
-        2: commit_event = COMMIT_REFUSED_RULE_2;
-        3: commit_event = COMMIT_REFUSED_RULE_3;
-        4: commit_event = COMMIT_REFUSED_RULE_4;
-        default: return;
+        1: count_commit(COMMIT_REFUSED_RULE_1);
+        2: count_commit(COMMIT_REFUSED_RULE_2);
+        3: count_commit(COMMIT_REFUSED_RULE_3);
+        4: count_commit(COMMIT_REFUSED_RULE_4);
+        default: ;
       endcase
-      count_commit();
     end else if (int'(status[STATUS_ACTIVE_BANK]) != commit_old_bank) begin
       foreach (dec_in_flight[n]) begin
         if (dec_in_flight[n].valid && dec_in_flight[n].accepted < commit_cycle) begin
-          commit_event = COMMIT_OLD_BANK_DECODING;
-          count_commit();
+          count_commit(COMMIT_OLD_BANK_DECODING);
           break;
         end
       end
