@@ -63,7 +63,8 @@ Profiles and rules
 ------------------
 
 A profile is one code. Its table entry holds K, a modulus M, a min-sum offset,
-3K mother delays e_M(j, k) of 8 bits and 3K rotations. The delay in use is
+the shift SHIFT of its soft output, 3K mother delays e_M(j, k) of 8 bits and
+3K rotations. The delay in use is
 e(j, k) = e_M(j, k) mod M, and the memory of the profile is m_s = M - 1. The
 block reduces the mother delays when a table bank is committed.
 
@@ -74,8 +75,8 @@ fails is reported.
 ======  =========  ==============================================================
 number  rule       statement
 ======  =========  ==============================================================
-1       supported  K is supported by the build, 2 <= M <= MAX_MEMORY + 1, and
-                   r(j, k) < delta for every j < 3 and k < K
+1       supported  K is supported by the build, 2 <= M <= MAX_MEMORY + 1,
+                   SHIFT <= 4, and r(j, k) < delta for every j < 3 and k < K
 2       parity     for i = 0, 1, 2, e(i, p_i) = 0, and e(j, p_i) != 0 for j != i
 3       spacing    in every column k < K, every nonzero delay is at least 12, and
                    two nonzero delays of the column differ by at least 12
@@ -177,6 +178,14 @@ Decisions. After stage 11 the hard decision of each symbol is 1 when its
 posterior is negative and 0 otherwise. The decoded information is the hard
 decisions at information positions 0 to B - 1, in frame order.
 
+Soft values. The soft value of a symbol is the 4-bit two's complement number
+q = sign(P) * min(floor(\|P\| / 2^SHIFT), 7), where P is its posterior after
+stage 11, sign(P) is -1 for a negative P and +1 otherwise, and SHIFT is the
+frame's profile field. So q lies in -7 .. 7 and is never -8. A positive q means
+that 0 is more likely, as for LLRs. A symbol with -2^SHIFT < P < 0 has a hard
+decision of 1 and q = 0. For example, with SHIFT = 2 the posteriors -127, -9,
+-3, 0, 5 and 40 give q = -7, -2, 0, 0, 1 and 7.
+
 Syndrome. The syndrome weight of a frame is the number of checks (j, x, d)
 with x in 0 .. N-1 whose XOR over the hard decisions (with symbols before slot
 0 taken as zero) is 1. A frame with a nonzero weight is uncorrectable. Its
@@ -219,6 +228,10 @@ dec_out_tready         in     1
 dec_out_tdata          out    128
 dec_out_tlast          out    1           on a frame's last beat
 dec_out_tuser          out    48          frame status on the last beat, zero otherwise
+soft_out_tvalid        out    1           soft values of the decoded information
+soft_out_tready        in     1
+soft_out_tdata         out    512         soft value of bit b at bits 4b+3 .. 4b
+soft_out_tlast         out    1           on a frame's last beat
 enc_desc_tvalid        in     1           encoder descriptor
 enc_desc_tready        out    1
 enc_desc_tdata         in     64
@@ -283,6 +296,29 @@ bits     field            meaning
 47:43    -                zero
 =======  ===============  ===================================================
 
+Soft output
+~~~~~~~~~~~
+
+``soft_out`` carries exactly the beats of ``dec_out``, in the same order and
+with tlast on the same beat. Beat i of a frame on ``soft_out`` holds in bits
+4b+3 .. 4b the soft value q (see `Decoder arithmetic`_) of the symbol whose
+hard decision beat i of ``dec_out`` holds in bit b. Nibbles above B in the last
+beat are zero, a frame with B = 0 is one zero beat, and the error frame of an
+invalid descriptor is one zero beat with tlast on both streams. The stream has
+no tuser. The SHIFT of a frame is the one committed in its stamped bank, like
+every other profile field.
+
+The two streams have their own output FIFOs of 16 beats. Each beat is written
+into both in the same cycle, and each stream is read on its own, so each tvalid
+depends only on its own FIFO and never on the other stream's tready. One stream
+can therefore run ahead of the other, by at most 16 beats. The decoder does not
+advance while either FIFO holds more than 14 beats, so while one stream is held
+and the decoder has LLR slots to work on, the other stream goes on delivering
+until it leads by 15 or 16 beats. A sink that needs beat i + d of one stream
+before it takes beat i of the other works for d up to 15. A stall on either
+stream stalls the decoder exactly like a ``dec_out`` stall. An integrator who
+does not use ``soft_out`` ties ``soft_out_tready`` high.
+
 Encoder streams
 ~~~~~~~~~~~~~~~
 
@@ -303,7 +339,8 @@ case                                     behavior
 decoder descriptor invalid               LLR slots up to and including the next llr_tlast are
                                          discarded. A one-beat error frame (tdata zero, tlast,
                                          TAG and DESC_INVALID set) is emitted in the frame's place
-                                         in order. Counted, interrupt.
+                                         in order, with one zero beat with tlast on soft_out.
+                                         Counted, interrupt.
 LLR tlast early (slot x < N - 1)         The frame is padded to N slots with zero LLRs and decoded.
                                          TLAST_EARLY in its status. Counted, interrupt.
 LLR tlast missing on slot N - 1          The frame ends at N. Further slots are discarded up to and
@@ -342,6 +379,7 @@ offset   name             type  reset       fields
 0x000    ID               RO    0x48564643  identification
 0x004    BUILD            RO    see below   [7:0] Z, [15:8] MAX_MEMORY, [19:16] stages,
                                             [20] encoder, [21] statistics, [22] shortening,
+                                            [23] soft output,
                                             [27:24] supported K (bit 0 K=6 .. bit 3 K=24)
 0x008    CTRL             RW    0x0         [0] COMMIT (write 1 requests a commit, reads as
                                             pending), [1] CLEAR_COUNTERS (write 1 clears every
@@ -366,8 +404,8 @@ offset   name             type  reset       fields
 0xC00    TABLE_BANK1      RW                8 profiles of 32 words, profile p at 0xC00 + 0x80*p
 =======  ===============  ====  ==========  =================================================
 
-BUILD reads 0x0F7C3F90 in the full build with every option (Z = 144,
-MAX_MEMORY = 63, twelve stages) and 0x0B7C1F30 in the layout build. With every
+BUILD reads 0x0FFC3F90 in the full build with every option (Z = 144,
+MAX_MEMORY = 63, twelve stages) and 0x0BFC1F30 in the layout build. With every
 option left out it reads 0x0F0C3F90, or 0x0B0C1F30 at the layout size. Counters
 are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
 CLEAR_COUNTERS is not counted.
@@ -402,7 +440,8 @@ Each profile takes 32 words. Software writes them into the inactive bank.
 word        field     bits
 ==========  ========  ==========================================================
 0           CFG       [0] ENABLE, [5:4] KSEL (0: K=6, 1: K=12, 2: K=18,
-                      3: K=24), [14:8] MODULUS M, [18:16] OFFSET
+                      3: K=24), [14:8] MODULUS M, [18:16] OFFSET,
+                      [22:20] SHIFT of the soft output
 1 .. 18     DELAY     byte 4 + (24j + k) of the profile holds e_M(j, k)
 19 .. 30    ROTATION  entry i = 24j + k in word 19 + floor(i/6), bits
                       5(i mod 6) + 4 .. 5(i mod 6)
@@ -457,14 +496,21 @@ Reset
 ``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in the
 cycle in which it is first sampled low, every tready and tvalid output of the
 block is low, ``pready`` and ``irq`` are low, and no port accepts a transfer.
-The ``dec_out_tlast`` and ``enc_out_tlast`` outputs are low whenever their
-tvalid is low, so every control output is known from the first cycle after
-reset even in a simulation that starts from unknown values.
+The ``dec_out_tlast``, ``soft_out_tlast`` and ``enc_out_tlast`` outputs are
+low whenever their tvalid is low, so every control output is known from the
+first cycle after reset even in a simulation that starts from unknown values.
 Reset drops every frame in flight and every queued descriptor, empties all
-buffers, clears the counters and interrupt status, makes bank 0 active and
+buffers (both output FIFOs among them), clears the counters and interrupt status, makes bank 0 active and
 disables every profile. From the first cycle in which ``rst_n`` is high the
 block may accept transfers on every port. There is one clock domain, so this
 reset is the only one.
+
+A frame cut by reset may have reached ``dec_out`` and ``soft_out`` to
+different beats, for example beat 3 on one and beat 2 on the other. Reset
+drops the rest of that frame on both streams, and the first beat on either
+stream after reset is the first beat of a frame whose descriptor was accepted
+after reset. A sink that pairs the beats of the two streams must therefore
+restart with the block's reset and discard its partial frames.
 
 Latency and throughput
 ----------------------
@@ -472,14 +518,14 @@ Latency and throughput
 The decoder is one lockstep pipeline that moves forward by one slot per
 advance. It advances with a valid slot whenever an LLR slot is available, and
 between frames it advances with empty slots so that frames inside drain out.
-Inside a frame it waits for the next LLR slot. It does not advance when the
-output FIFO lacks room for the beats that could result. Decoding depends only
+Inside a frame it waits for the next LLR slot. It does not advance when
+either output FIFO lacks room for the beats that could result. Decoding depends only
 on the order of slots, so stalls change latency and never results.
 
 The decoder latency is the number of cycles from the cycle in which a frame's
 slot N - 1 is accepted on ``llr_*`` to the first cycle in which its tlast beat
 is valid on ``dec_out_*``. With the LLR stream continuous within frames and
-``dec_out_tready`` high it is, for every profile and every frame (including
+``dec_out_tready`` and ``soft_out_tready`` high it is, for every profile and every frame (including
 frames of one beat),
 
 .. code-block:: text
@@ -525,10 +571,11 @@ STAGES         12        12        decoder stages
 ENCODER_EN     1         1         encoder present
 STATS_EN       1         1         statistics counters present
 SHORTENING_EN  1         1         shortening supported
+SOFT_EN        1         1         soft output present
 =============  ========  ========  ==============================================
 
 The options are parameters of ``hv_fec_top``, and each can be left out on its
-own. The options-off build is the full build with all three left out. Leaving
+own. The options-off build is the full build with all four left out. Leaving
 out an option changes only what the following table lists.
 
 =============  ===============================================================
@@ -553,6 +600,12 @@ shortening     A descriptor with S > 0 is invalid, even where S <= D*k_slot,
                DESC_INVALID, the encoder discards the information up to the
                next ``enc_in_tlast``, and both raise their interrupt. BUILD
                bit 22 reads 0.
+soft output    ``soft_out_tvalid``, ``soft_out_tdata`` and ``soft_out_tlast``
+               stay zero and ``soft_out_tready`` is ignored. The decoder
+               advances on the room in the ``dec_out`` FIFO alone, so latency
+               and throughput are those with ``soft_out_tready`` high. The
+               SHIFT field is still stored, read back and checked at commit.
+               BUILD bit 23 reads 0.
 =============  ===============================================================
 
 For example, in the options-off build a decoder descriptor with N = 100 and

@@ -57,6 +57,7 @@ module hv_commit
   localparam int unsigned CFG_KSEL_LSB = 4;
   localparam int unsigned CFG_MODULUS_LSB = 8;
   localparam int unsigned CFG_OFFSET_LSB = 16;
+  localparam int unsigned CFG_SOFT_SHIFT_LSB = 20;
 
   // Rules, numbered from 1 in the status
   localparam int unsigned RULES = 4;
@@ -185,6 +186,7 @@ module hv_commit
 
   ksel_e staged_ksel_q;
   logic [OFFSET_W-1:0] staged_offset_q;
+  logic [SOFT_SHIFT_W-1:0] staged_soft_shift_q;
   logic [MODULUS_W-1:0] staged_modulus_q;
   delay_t [ROWS-1:0][MAX_COLUMNS-1:0] staged_delay_q;
   rotation_t [ROWS-1:0][MAX_COLUMNS-1:0] staged_rotation_q;
@@ -262,6 +264,7 @@ module hv_commit
       staged_ksel_q <= ksel_e'(read_data[CFG_KSEL_LSB+:2]);
       staged_modulus_q <= read_data[CFG_MODULUS_LSB+:MODULUS_W];
       staged_offset_q <= read_data[CFG_OFFSET_LSB+:OFFSET_W];
+      staged_soft_shift_q <= read_data[CFG_SOFT_SHIFT_LSB+:SOFT_SHIFT_W];
     end
   end
 
@@ -273,10 +276,12 @@ module hv_commit
   always_comb begin
     logic [1:0] ksel_index;
     logic [MODULUS_W-1:0] modulus;
+    logic [SOFT_SHIFT_W-1:0] soft_shift;
     ksel_index = read_data[CFG_KSEL_LSB+:2];
     modulus = read_data[CFG_MODULUS_LSB+:MODULUS_W];
+    soft_shift = read_data[CFG_SOFT_SHIFT_LSB+:SOFT_SHIFT_W];
     cfg_fail = !SUPPORTED[ksel_index] || modulus < MODULUS_W'(MIN_MODULUS)
-        || modulus > MODULUS_W'(MAX_MODULUS);
+        || modulus > MODULUS_W'(MAX_MODULUS) || soft_shift > SOFT_SHIFT_W'(MAX_SOFT_SHIFT);
   end
 
   // Rotations
@@ -479,6 +484,7 @@ module hv_commit
   assign store_enable = enable_q;
   assign store_data.ksel = staged_ksel_q;
   assign store_data.offset = staged_offset_q;
+  assign store_data.soft_shift = staged_soft_shift_q;
   assign store_data.modulus = staged_modulus_q;
   assign store_data.delay = staged_delay_q;
   assign store_data.rotation = staged_rotation_q;

@@ -1,9 +1,10 @@
-// Hard decisions of one slot from the syndrome unit to the egress
+// Hard decisions and reliabilities of one slot from the syndrome unit to the egress
 interface hv_decision_if;
   import hv_pkg::*;
 
   slot_tag_t tag;
   logic [SLOT_SYMBOLS-1:0] hard;
+  reliability_slot_t reliability;
   logic record_valid;
   frame_record_t record;
   logic [WEIGHT_W-1:0] syndrome_weight;
@@ -11,9 +12,17 @@ interface hv_decision_if;
   modport source(
       output tag,
       output hard,
+      output reliability,
       output record_valid,
       output record,
       output syndrome_weight
   );
-  modport sink(input tag, input hard, input record_valid, input record, input syndrome_weight);
+  modport sink(
+      input tag,
+      input hard,
+      input reliability,
+      input record_valid,
+      input record,
+      input syndrome_weight
+  );
 endinterface

@@ -102,7 +102,7 @@ module hv_enc_desc
   enc_code_t measure_code_q;
   logic unused_offset;
 
-  assign unused_offset = ^profiles.compiled.offset;
+  assign unused_offset = ^{profiles.compiled.offset, profiles.compiled.soft_shift};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

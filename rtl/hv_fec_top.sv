@@ -10,7 +10,8 @@ module hv_fec_top
 #(
     parameter bit ENCODER_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
-    parameter bit SHORTENING_EN = 1'b1
+    parameter bit SHORTENING_EN = 1'b1,
+    parameter bit SOFT_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,6 +47,12 @@ module hv_fec_top
     output logic [    BEAT_W-1:0] dec_out_tdata,
     output logic                  dec_out_tlast,
     output logic [DEC_USER_W-1:0] dec_out_tuser,
+
+    // Soft values of the decoded information
+    output logic                   soft_out_tvalid,
+    input  logic                   soft_out_tready,
+    output logic [SOFT_BEAT_W-1:0] soft_out_tdata,
+    output logic                   soft_out_tlast,
 
     // Encoder descriptors
     input  logic              enc_desc_tvalid,
@@ -87,7 +94,8 @@ module hv_fec_top
   hv_regs #(
       .ENCODER_EN(ENCODER_EN),
       .STATS_EN(STATS_EN),
-      .SHORTENING_EN(SHORTENING_EN)
+      .SHORTENING_EN(SHORTENING_EN),
+      .SOFT_EN(SOFT_EN)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -153,7 +161,8 @@ module hv_fec_top
 
   // Decoder back end
   hv_syndrome #(
-      .STATS_EN(STATS_EN)
+      .STATS_EN(STATS_EN),
+      .SOFT_EN (SOFT_EN)
   ) u_syndrome (
       .clk(clk),
       .rst_n(rst_n),
@@ -164,7 +173,9 @@ module hv_fec_top
       .corrected_events(corrected_events)
   );
 
-  hv_egress u_egress (
+  hv_egress #(
+      .SOFT_EN(SOFT_EN)
+  ) u_egress (
       .clk(clk),
       .rst_n(rst_n),
       .flow(flow),
@@ -174,6 +185,10 @@ module hv_fec_top
       .dec_out_tdata(dec_out_tdata),
       .dec_out_tlast(dec_out_tlast),
       .dec_out_tuser(dec_out_tuser),
+      .soft_out_tvalid(soft_out_tvalid),
+      .soft_out_tready(soft_out_tready),
+      .soft_out_tdata(soft_out_tdata),
+      .soft_out_tlast(soft_out_tlast),
       .events(dec_events)
   );
 

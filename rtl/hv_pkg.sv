@@ -32,6 +32,11 @@ package hv_pkg;
   localparam int signed LLR_MAX = 15;
   localparam int signed POST_MAX = 127;
   localparam int unsigned MAG_MAX = 31;
+  localparam int unsigned SOFT_W = 4;
+  localparam int unsigned RELIABILITY_W = SOFT_W - 1;
+  localparam int unsigned RELIABILITY_MAX = 2 ** RELIABILITY_W - 1;
+  localparam int unsigned SOFT_SHIFT_W = 3;
+  localparam int unsigned MAX_SOFT_SHIFT = 4;
 
   // Tables
   localparam int unsigned PROFILES = 8;
@@ -71,6 +76,7 @@ package hv_pkg;
   // Streams
   localparam int unsigned DESC_W = 64;
   localparam int unsigned BEAT_W = 128;
+  localparam int unsigned SOFT_BEAT_W = BEAT_W * SOFT_W;
   localparam int unsigned DEC_USER_W = 48;
   localparam int unsigned ENC_USER_W = TAG_W;
   localparam int unsigned LLR_SLOT_W = SLOT_SYMBOLS * LLR_W;
@@ -92,11 +98,13 @@ package hv_pkg;
   typedef logic [POST_W-1:0] posterior_t;
   typedef logic [SLOT_SYMBOLS-1:0][POST_W-1:0] posterior_slot_t;
   typedef logic [SLOT_SYMBOLS-1:0][LLR_W-1:0] llr_slot_t;
+  typedef logic [SLOT_SYMBOLS-1:0][RELIABILITY_W-1:0] reliability_slot_t;
 
   // Compiled profile, delays already reduced modulo M
   typedef struct packed {
     ksel_e ksel;
     logic [OFFSET_W-1:0] offset;
+    logic [SOFT_SHIFT_W-1:0] soft_shift;
     logic [MODULUS_W-1:0] modulus;
     delay_t [ROWS-1:0][MAX_COLUMNS-1:0] delay;
     rotation_t [ROWS-1:0][MAX_COLUMNS-1:0] rotation;

@@ -8,7 +8,8 @@ module hv_regs
 #(
     parameter bit ENCODER_EN = 1,
     parameter bit STATS_EN = 1,
-    parameter bit SHORTENING_EN = 1
+    parameter bit SHORTENING_EN = 1,
+    parameter bit SOFT_EN = 1
 ) (
     input clk,
     input rst_n,
@@ -103,7 +104,7 @@ module hv_regs
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
     4'd0,
     supported_columns(),
-    1'b0,
+    SOFT_EN,
     SHORTENING_EN,
     STATS_EN,
     ENCODER_EN,

@@ -38,6 +38,7 @@
 #define HV_FEC_BUILD_ENCODER 0x00100000u
 #define HV_FEC_BUILD_STATISTICS 0x00200000u
 #define HV_FEC_BUILD_SHORTENING 0x00400000u
+#define HV_FEC_BUILD_SOFT_OUTPUT 0x00800000u
 #define HV_FEC_BUILD_SUPPORTED_K_SHIFT 24
 #define HV_FEC_BUILD_SUPPORTED_K_MASK 0x0F000000u
 
@@ -100,6 +101,9 @@
 #define HV_FEC_CFG_MODULUS_MASK 0x00007F00u
 #define HV_FEC_CFG_OFFSET_SHIFT 16
 #define HV_FEC_CFG_OFFSET_MASK 0x00070000u
+#define HV_FEC_CFG_SOFT_SHIFT_SHIFT 20
+#define HV_FEC_CFG_SOFT_SHIFT_MASK 0x00700000u
+#define HV_FEC_SOFT_SHIFT_MAX 4u
 
 /* KSEL values */
 #define HV_FEC_KSEL_6 0u
@@ -118,12 +122,13 @@ static inline uint32_t hv_fec_table_offset(unsigned bank, unsigned profile, unsi
 }
 
 static inline uint32_t hv_fec_cfg_word(unsigned enable, unsigned ksel, unsigned modulus,
-                                       unsigned offset)
+                                       unsigned offset, unsigned soft_shift)
 {
   return (enable ? HV_FEC_CFG_ENABLE : 0u) |
          (((uint32_t)ksel << HV_FEC_CFG_KSEL_SHIFT) & HV_FEC_CFG_KSEL_MASK) |
          (((uint32_t)modulus << HV_FEC_CFG_MODULUS_SHIFT) & HV_FEC_CFG_MODULUS_MASK) |
-         (((uint32_t)offset << HV_FEC_CFG_OFFSET_SHIFT) & HV_FEC_CFG_OFFSET_MASK);
+         (((uint32_t)offset << HV_FEC_CFG_OFFSET_SHIFT) & HV_FEC_CFG_OFFSET_MASK) |
+         (((uint32_t)soft_shift << HV_FEC_CFG_SOFT_SHIFT_SHIFT) & HV_FEC_CFG_SOFT_SHIFT_MASK);
 }
 
 /* Mother delay e_M(row, column): word and bit position within the profile */
