@@ -27,11 +27,11 @@ module tb_regs;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0B7C_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0F7C_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0FFC_3F90;
 `endif
-  localparam logic [APB_DATA_W-1:0] OPTION_BITS = 32'h0070_0000;
+  localparam logic [APB_DATA_W-1:0] OPTION_BITS = 32'h00F0_0000;
   localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
   localparam logic [APB_DATA_W-1:0] CTRL_CLEAR_COUNTERS = 32'h2;
   localparam logic [APB_DATA_W-1:0] STATUS_ACTIVE_BANK = 32'h1;
@@ -65,6 +65,7 @@ module tb_regs;
     int ksel;
     int modulus;
     int offset;
+    int soft_shift;
     int mother[ROWS][MAX_COLUMNS];
     int rotation[ROWS][MAX_COLUMNS];
   } profile_image_t;
@@ -132,7 +133,8 @@ module tb_regs;
   hv_regs #(
       .ENCODER_EN(0),
       .STATS_EN(0),
-      .SHORTENING_EN(0)
+      .SHORTENING_EN(0),
+      .SOFT_EN(0)
   ) dut_minimal (
       .clk(clk),
       .rst_n(rst_n),
@@ -303,6 +305,7 @@ module tb_regs;
     image.ksel = ksel;
     image.modulus = modulus;
     image.offset = offset;
+    image.soft_shift = (offset + variant) % (MAX_SOFT_SHIFT + 1);
     delta = delta_of_ksel(ksel);
     for (int k = 0; k < MAX_COLUMNS; k++) begin
       if (k < columns_of_ksel(ksel)) begin
@@ -350,6 +353,7 @@ module tb_regs;
       value[5:4] = 2'(image.ksel);
       value[14:8] = 7'(image.modulus);
       value[18:16] = 3'(image.offset);
+      value[22:20] = 3'(image.soft_shift);
     end else if (word < ROTATION_FIRST_WORD) begin
       for (int b = 0; b < 4; b++) begin
         entry = (word - DELAY_FIRST_WORD) * 4 + b;
@@ -417,6 +421,8 @@ module tb_regs;
             "%s: modulus %0d", where, compiled.modulus));
       check(int'(compiled.offset) == image.offset, $sformatf(
             "%s: offset %0d", where, compiled.offset));
+      check(int'(compiled.soft_shift) == image.soft_shift, $sformatf(
+            "%s: soft shift %0d", where, compiled.soft_shift));
       for (int j = 0; j < ROWS; j++) begin
         for (int k = 0; k < columns_of_ksel(image.ksel); k++) begin
           reduced = image.mother[j][k] % image.modulus;
@@ -633,6 +639,17 @@ module tb_regs;
     images[3].rotation[1][5] = delta_of_ksel(3);
     write_bank(0, images);
     expect_commit(3, 1, 1);
+
+    // Rule 1: soft-output shift just past its limit and at the top of its field
+    images = base;
+    images[5].soft_shift = MAX_SOFT_SHIFT + 1;
+    write_bank(0, images);
+    expect_commit(5, 1, 1);
+
+    images = base;
+    images[7].soft_shift = 7;
+    write_bank(0, images);
+    expect_commit(7, 1, 1);
 
     if (!supported(2)) begin
       images = base;
