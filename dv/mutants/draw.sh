@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Draws one-line RTL faults and appends them to the mutant table
 #
-# usage: dv/mutants/draw.sh COUNT SEED UNIT:TEST:FILE... >> dv/mutants/mutants.tsv
+# usage: dv/mutants/draw.sh COUNT SEED UNIT:TEST:FILE[:RANGES]... >> dv/mutants/mutants.tsv
 # Half of the lines are drawn from control logic and half from the datapath, in turn across
 # the units. Each line gets the first operator of the fixed list below that it contains.
+# RANGES (FIRST-LAST,FIRST-LAST...) limits a file's lines, for a draw over changed lines only.
 set -euo pipefail
 
 count=$1
@@ -60,9 +61,20 @@ operator_for() {
 }
 
 declare -a pool_control pool_data
+# Whether a line lies in a list of ranges, or the list is empty
+in_ranges() {
+  local line=$1 ranges=$2 range
+  [[ -z "$ranges" ]] && return 0
+  for range in ${ranges//,/ }; do
+    ((line >= ${range%-*} && line <= ${range#*-})) && return 0
+  done
+  return 1
+}
+
 for spec in "$@"; do
-  IFS=: read -r unit test file <<< "$spec"
+  IFS=: read -r unit test file ranges <<< "$spec"
   while read -r line; do
+    in_ranges "$line" "$ranges" || continue
     text=$(sed -n "${line}p" "$file")
     operator_for "$text" > /dev/null || continue
     if grep -Eq "$control" <<< "$text"; then
