@@ -79,6 +79,27 @@ synth-window_bank: $(foreach form,$(WINDOW_BANK_FORMS),$(foreach width,$(WINDOW_
 	  $(call synth_summary,$(WINDOW_BANK_DIR)/$${form}_$${width}); \
 	done; done
 
+# The egress's soft FIFO (16 beats of 513 bits) in both forms: as one hv_fifo that the RAM wrapper
+# maps to register-file macros, and as one of the three flop slices that the egress builds.
+SOFT_FIFO_DEPTH := 16
+SOFT_FIFO_DIR := $(SYN_BUILD)/soft_fifo
+soft_fifo_macros.width := 513
+soft_fifo_flops.width := 171
+
+# $(call soft_fifo_build,FORM)
+define soft_fifo_build
+$(SOFT_FIFO_DIR)/$(1)/hv_fifo.v: $(SYN_DEPENDS) | check-flow-home
+	$$(call synth_run,hv_fifo,$(PRIM_LIST),$$(@D),,,DEPTH=$(SOFT_FIFO_DEPTH) WIDTH=$(soft_fifo_$(1).width))
+endef
+$(foreach form,macros flops,$(eval $(call soft_fifo_build,$(form))))
+
+.PHONY: synth-soft_fifo
+synth-soft_fifo: $(SOFT_FIFO_DIR)/macros/hv_fifo.v $(SOFT_FIFO_DIR)/flops/hv_fifo.v
+	@echo "soft FIFO of $(SOFT_FIFO_DEPTH) x $(soft_fifo_macros.width) bits as macros:"
+	@$(call synth_summary,$(SOFT_FIFO_DIR)/macros)
+	@echo "one of three flop slices of $(SOFT_FIFO_DEPTH) x $(soft_fifo_flops.width) bits:"
+	@$(call synth_summary,$(SOFT_FIFO_DIR)/flops)
+
 # The whole design. Twelve flat stages are past the memory of our machines, so the stage is a black
 # box here, synthesized once by synth-hv_stage, and counts twelve times.
 SYN_KEPT := hv_regs hv_frame_sched hv_llr_ingress hv_syndrome hv_egress hv_encoder
