@@ -1,4 +1,5 @@
-// Hard decisions, per-frame syndrome weight and corrected counts at the end of the stage chain
+// Hard decisions, reliabilities, per-frame syndrome weight and corrected counts at the end of the
+// stage chain
 //
 // We keep the hard decisions of the running frame for HISTORY slots in banks split by slot residue
 // mod 4 and by lane part, as in the stage windows. The banking rule puts the three taps of a column
@@ -6,11 +7,13 @@
 // bit, where a flop history would need a 64-to-1 select per tap. Each check slot rotates its taps
 // into check order, XORs the columns of every row and adds the unsatisfied checks to the weight of
 // its frame. Every stage holds the record of its own slot's frame, so frames of different profiles
-// follow each other with no handover.
+// follow each other with no handover. The reliability of each symbol is its posterior magnitude
+// shifted down by the frame's SHIFT and limited to 7, and travels beside the hard decision.
 module hv_syndrome
   import hv_pkg::*;
 #(
-    parameter bit STATS_EN = 1
+    parameter bit STATS_EN = 1,
+    parameter bit SOFT_EN  = 1
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -54,6 +57,16 @@ module hv_syndrome
     fields.profile.delay = '0;
     fields.profile.rotation = '0;
     return fields;
+  endfunction
+
+  function automatic logic [RELIABILITY_W-1:0] reliability_of(posterior_t posterior,
+                                                              logic [SOFT_SHIFT_W-1:0] shift);
+    posterior_t magnitude;
+    posterior_t scaled;
+    magnitude = posterior[POST_W-1] ? -posterior : posterior;
+    scaled = magnitude >> shift;
+    return scaled > POST_W'(RELIABILITY_MAX) ? RELIABILITY_W'(RELIABILITY_MAX) :
+        scaled[RELIABILITY_W-1:0];
   endfunction
 
   // The check records end at the chain
@@ -321,6 +334,31 @@ module hv_syndrome
   assign decision.record_valid = record_valid_q[6];
   assign decision.record = record_q[6];
   assign decision.syndrome_weight = s6_weight;
+
+  // Reliabilities, formed on entry with the SHIFT of the entering slot's frame and delayed with the
+  // hard decisions
+  if (SOFT_EN) begin : g_soft
+    logic [SOFT_SHIFT_W-1:0] entering_shift;
+    reliability_slot_t reliability_q[1:STEPS];
+
+    assign entering_shift = chain_out.record_valid ? chain_out.record.profile.soft_shift :
+        record_q[1].profile.soft_shift;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+          reliability_q[1][symbol] <= reliability_of(chain_out.posterior[symbol], entering_shift);
+        end
+        for (int step = 2; step <= STEPS; step++) begin
+          reliability_q[step] <= reliability_q[step-1];
+        end
+      end
+    end
+
+    assign decision.reliability = reliability_q[STEPS];
+  end else begin : g_no_soft
+    assign decision.reliability = '0;
+  end
 
   // Corrected counts
   assign corrected_events.events = '0;
