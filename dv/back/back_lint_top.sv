@@ -2,7 +2,8 @@
 module back_lint_top
   import hv_pkg::*;
 #(
-    parameter bit STATS_EN = 1'b1
+    parameter bit STATS_EN = 1'b1,
+    parameter bit SOFT_EN  = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,11 @@ module back_lint_top
     output logic [    BEAT_W-1:0] dec_out_tdata,
     output logic                  dec_out_tlast,
     output logic [DEC_USER_W-1:0] dec_out_tuser,
+
+    output logic                   soft_out_tvalid,
+    input  logic                   soft_out_tready,
+    output logic [SOFT_BEAT_W-1:0] soft_out_tdata,
+    output logic                   soft_out_tlast,
 
     output event_t               frame_events,
     output logic   [COUNT_W-1:0] corrected_ones,
@@ -55,7 +61,8 @@ module back_lint_top
   };
 
   hv_syndrome #(
-      .STATS_EN(STATS_EN)
+      .STATS_EN(STATS_EN),
+      .SOFT_EN (SOFT_EN)
   ) u_syndrome (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -66,17 +73,23 @@ module back_lint_top
       .corrected_events(corrected_events)
   );
 
-  hv_egress u_egress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flow          (flow),
-      .decision      (decision),
-      .dec_out_tvalid(dec_out_tvalid),
-      .dec_out_tready(dec_out_tready),
-      .dec_out_tdata (dec_out_tdata),
-      .dec_out_tlast (dec_out_tlast),
-      .dec_out_tuser (dec_out_tuser),
-      .events        (egress_events)
+  hv_egress #(
+      .SOFT_EN(SOFT_EN)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flow           (flow),
+      .decision       (decision),
+      .dec_out_tvalid (dec_out_tvalid),
+      .dec_out_tready (dec_out_tready),
+      .dec_out_tdata  (dec_out_tdata),
+      .dec_out_tlast  (dec_out_tlast),
+      .dec_out_tuser  (dec_out_tuser),
+      .soft_out_tvalid(soft_out_tvalid),
+      .soft_out_tready(soft_out_tready),
+      .soft_out_tdata (soft_out_tdata),
+      .soft_out_tlast (soft_out_tlast),
+      .events         (egress_events)
   );
 
 endmodule
