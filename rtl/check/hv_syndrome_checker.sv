@@ -1,24 +1,27 @@
 // Assertions bound to hv_syndrome
 module hv_syndrome_checker
   import hv_pkg::*;
-(
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          advance,
-    input slot_tag_t                                     chain_tag,
-    input logic                                          chain_record_valid,
-    input logic                                          chain_record_error,
-    input logic      [ FRAME_LEN_W-1:0]                  chain_length,
-    input ksel_e                                         chain_ksel,
-    input logic      [   MODULUS_W-1:0]                  chain_modulus,
-    input delay_t    [        ROWS-1:0][MAX_COLUMNS-1:0] chain_delay,
-    input rotation_t [        ROWS-1:0][MAX_COLUMNS-1:0] chain_rotation,
-    input slot_tag_t                                     decision_tag,
-    input logic                                          decision_record_valid,
-    input logic      [SLOT_SYMBOLS-1:0]                  decision_hard,
-    input logic      [    WEIGHT_W-1:0]                  decision_weight,
-    input logic      [     COUNT_W-1:0]                  corrected_ones,
-    input logic      [     COUNT_W-1:0]                  corrected_zeros
+#(
+    parameter bit SOFT_EN = 1'b1
+) (
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  advance,
+    input slot_tag_t                                             chain_tag,
+    input logic                                                  chain_record_valid,
+    input logic                                                  chain_record_error,
+    input logic              [ FRAME_LEN_W-1:0]                  chain_length,
+    input ksel_e                                                 chain_ksel,
+    input logic              [   MODULUS_W-1:0]                  chain_modulus,
+    input delay_t            [        ROWS-1:0][MAX_COLUMNS-1:0] chain_delay,
+    input rotation_t         [        ROWS-1:0][MAX_COLUMNS-1:0] chain_rotation,
+    input slot_tag_t                                             decision_tag,
+    input logic                                                  decision_record_valid,
+    input logic              [SLOT_SYMBOLS-1:0]                  decision_hard,
+    input reliability_slot_t                                     decision_reliability,
+    input logic              [    WEIGHT_W-1:0]                  decision_weight,
+    input logic              [     COUNT_W-1:0]                  corrected_ones,
+    input logic              [     COUNT_W-1:0]                  corrected_zeros
 );
 
   default clocking @(posedge clk);
@@ -119,9 +122,15 @@ module hv_syndrome_checker
   // Registered outputs
   decision_holds :
   assert property (!advance |=> $stable(
-      {decision_tag, decision_record_valid, decision_hard, decision_weight}
+      {decision_tag, decision_record_valid, decision_hard, decision_reliability, decision_weight}
   ))
   else $error("decision changed without an advance");
+
+  if (!SOFT_EN) begin : g_no_soft
+    reliability_absent :
+    assert property (disable iff (1'b0) decision_reliability == '0)
+    else $error("reliability in a build without soft output");
+  end
 
   counts_only_on_advance :
   assert property (!advance |=> corrected_ones == '0 && corrected_zeros == '0)
