@@ -2,7 +2,8 @@
 module tb_back
   import hv_pkg::*;
 #(
-    parameter bit STATS_EN = 1'b1
+    parameter bit STATS_EN = 1'b1,
+    parameter bit SOFT_EN  = 1'b1
 );
 
   localparam int unsigned FIRST_FRAMES = 160;
@@ -12,6 +13,8 @@ module tb_back
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
   localparam int unsigned MIN_MODULUS = 27;
   localparam int unsigned KSELS = 4;
+  localparam int unsigned OUTPUT_DEPTH = 16;
+  localparam int unsigned HELD_LEAD = OUTPUT_DEPTH - 1;
 
   typedef logic [SLOT_SYMBOLS-1:0] slot_bits_t;
 
@@ -28,6 +31,11 @@ module tb_back
     dec_status_t user;
     logic [BEAT_W-1:0] data;
   } beat_t;
+
+  typedef struct packed {
+    logic last;
+    logic [SOFT_BEAT_W-1:0] data;
+  } soft_beat_t;
 
   typedef struct {
     longint cycle;
@@ -56,9 +64,14 @@ module tb_back
   logic [BEAT_W-1:0] dec_out_tdata;
   logic dec_out_tlast;
   logic [DEC_USER_W-1:0] dec_out_tuser;
+  logic soft_out_tvalid;
+  logic soft_out_tready;
+  logic [SOFT_BEAT_W-1:0] soft_out_tdata;
+  logic soft_out_tlast;
 
   hv_syndrome #(
-      .STATS_EN(STATS_EN)
+      .STATS_EN(STATS_EN),
+      .SOFT_EN (SOFT_EN)
   ) u_syndrome (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -69,17 +82,23 @@ module tb_back
       .corrected_events(corrected_events)
   );
 
-  hv_egress u_egress (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flow          (flow),
-      .decision      (decision),
-      .dec_out_tvalid(dec_out_tvalid),
-      .dec_out_tready(dec_out_tready),
-      .dec_out_tdata (dec_out_tdata),
-      .dec_out_tlast (dec_out_tlast),
-      .dec_out_tuser (dec_out_tuser),
-      .events        (frame_events)
+  hv_egress #(
+      .SOFT_EN(SOFT_EN)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flow           (flow),
+      .decision       (decision),
+      .dec_out_tvalid (dec_out_tvalid),
+      .dec_out_tready (dec_out_tready),
+      .dec_out_tdata  (dec_out_tdata),
+      .dec_out_tlast  (dec_out_tlast),
+      .dec_out_tuser  (dec_out_tuser),
+      .soft_out_tvalid(soft_out_tvalid),
+      .soft_out_tready(soft_out_tready),
+      .soft_out_tdata (soft_out_tdata),
+      .soft_out_tlast (soft_out_tlast),
+      .events         (frame_events)
   );
 
   // Profiles
@@ -101,7 +120,8 @@ module tb_back
     int unsigned delta;
     if (!ksel_supported(
             profile.ksel
-        ) || 32'(profile.modulus) < 2 || 32'(profile.modulus) > MAX_MODULUS) begin
+        ) || 32'(profile.modulus) < 2 || 32'(profile.modulus) > MAX_MODULUS ||
+            32'(profile.soft_shift) > MAX_SOFT_SHIFT) begin
       return 1;
     end
     columns = columns_of(profile.ksel);
@@ -161,6 +181,7 @@ module tb_back
     profile.ksel = ksel;
     profile.modulus = MODULUS_W'(modulus);
     profile.offset = OFFSET_W'($urandom_range(7, 0));
+    profile.soft_shift = SOFT_SHIFT_W'($urandom_range(MAX_SOFT_SHIFT, 0));
     for (int unsigned column = 0; column < columns; column++) begin
       int zero_row;
       int unsigned attempts = 0;
@@ -237,6 +258,7 @@ module tb_back
     profile.ksel = ksel_e'(config_word[5:4]);
     profile.modulus = config_word[14:8];
     profile.offset = config_word[18:16];
+    profile.soft_shift = config_word[22:20];
     if (config_word[0] == 1'b0 || !ksel_supported(
             profile.ksel
         ) || profile.modulus < 2 || 32'(profile.modulus) > MAX_MODULUS) begin
@@ -264,12 +286,15 @@ module tb_back
   // Scheduler: advances at random while the egress gives credit
   int unsigned stall_percent;
   int unsigned ready_percent;
+  int unsigned soft_ready_percent;
   logic [6:0] stall_roll;
   logic advance;
 
+  // Each output stream has its own stall generator
   always @(posedge clk) begin
     stall_roll <= 7'($urandom_range(99, 0));
     dec_out_tready <= $urandom_range(99, 0) < ready_percent;
+    soft_out_tready <= $urandom_range(99, 0) < soft_ready_percent;
   end
 
   assign flow.advance_next = rst_n && flow.credit && 32'(stall_roll) >= stall_percent;
@@ -301,12 +326,42 @@ module tb_back
     return frame_record_t'(bits[$bits(frame_record_t)-1:0]);
   endfunction
 
+  // Posteriors in -127..127 with the sign of the hard decision: full magnitude, small values, values
+  // next to a step of every SHIFT, and uniform ones
   function automatic posterior_slot_t posterior_of(slot_bits_t hard);
     posterior_slot_t posterior;
     for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-      posterior[symbol] = {hard[symbol], 7'($urandom_range(127, 0))};
+      logic [31:0] roll = $urandom;
+      int magnitude;
+      unique case (roll[2:0])
+        0: magnitude = POST_MAX;
+        1, 2: magnitude = int'(roll[7:4]);
+        3:
+        magnitude = (int'(roll[10:8]) + 1) * 2 ** (int'(roll[13:11]) % (MAX_SOFT_SHIFT + 1)) +
+            int'(roll[15:14]) % 3 - 1;
+        default: magnitude = int'(roll[22:16]);
+      endcase
+      if (magnitude > POST_MAX) begin
+        magnitude = POST_MAX;
+      end
+      if (hard[symbol] && magnitude == 0) begin
+        magnitude = 1;
+      end
+      posterior[symbol] = POST_W'(hard[symbol] ? -magnitude : magnitude);
     end
     return posterior;
+  endfunction
+
+  // Soft value and reliability of the specification, from the posterior as a signed number
+  function automatic int reliability_of(posterior_t posterior, int unsigned shift);
+    int value = int'($signed(posterior));
+    int level = (value < 0 ? -value : value) / (2 ** shift);
+    return level > int'(RELIABILITY_MAX) ? int'(RELIABILITY_MAX) : level;
+  endfunction
+
+  function automatic logic [SOFT_W-1:0] soft_of(posterior_t posterior, int unsigned shift);
+    int level = reliability_of(posterior, shift);
+    return SOFT_W'($signed(posterior) < 0 ? -level : level);
   endfunction
 
   function automatic chain_slot_t empty_slot();
@@ -344,6 +399,10 @@ module tb_back
 
   // Expected results
   beat_t expected_beats[$];
+  soft_beat_t expected_soft[$];
+  longint shift_frames[MAX_SOFT_SHIFT+1];
+  longint soft_saturated;
+  longint soft_zero_ones;
   longint expected_frames;
   longint expected_uncorrectable;
   longint expected_invalid;
@@ -400,6 +459,9 @@ module tb_back
     beat.user.tag = tag;
     beat.user.desc_invalid = 1'b1;
     expected_beats.push_back(beat);
+    if (SOFT_EN) begin
+      expected_soft.push_back('{last: 1'b1, data: '0});
+    end
     expected_invalid++;
   endfunction
 
@@ -416,8 +478,10 @@ module tb_back
     int unsigned weight;
     int unsigned beats;
     int unsigned info_symbol[$];
+    int unsigned shift = $urandom_range(MAX_SOFT_SHIFT, 0);
     slot_bits_t code[];
     slot_bits_t hard[];
+    posterior_slot_t posterior[];
     frame_record_t record;
 
     for (int unsigned column = 0; column < columns; column++) begin
@@ -466,6 +530,10 @@ module tb_back
       hard[slot][symbol] = !hard[slot][symbol];
     end
     weight = syndrome_weight(profile, hard, length);
+    posterior = new[length];
+    foreach (hard[slot]) begin
+      posterior[slot] = posterior_of(hard[slot]);
+    end
 
     // Chain slots
     record = '0;
@@ -476,6 +544,8 @@ module tb_back
     record.forced_slot = SLOT_INDEX_W'(bits / info_bits);
     record.forced_info = INFO_W'(bits % info_bits);
     record.profile = profile;
+    record.profile.soft_shift = SOFT_SHIFT_W'(shift);
+    shift_frames[shift]++;
 
     for (int unsigned slot = 0; slot < length; slot++) begin
       chain_slot_t chain_slot;
@@ -489,7 +559,7 @@ module tb_back
       chain_slot.tag.index = SLOT_INDEX_W'(slot);
       chain_slot.record_valid = slot == 0;
       chain_slot.record = slot == 0 ? record : random_record();
-      chain_slot.posterior = posterior_of(hard[slot]);
+      chain_slot.posterior = posterior[slot];
       chain_slot.channel = channel_hard;
       slot_queue.push_back(chain_slot);
       if (STATS_EN) begin
@@ -502,11 +572,22 @@ module tb_back
     beats = bits == 0 ? 1 : (bits + BEAT_W - 1) / BEAT_W;
     for (int unsigned index = 0; index < beats; index++) begin
       beat_t beat = '0;
+      soft_beat_t soft_beat = '0;
       for (int unsigned offset = 0; offset < BEAT_W; offset++) begin
         int unsigned frame_bit = index * BEAT_W + offset;
         if (frame_bit < bits) begin
-          beat.data[offset] = hard[frame_bit/info_bits][info_symbol[frame_bit%info_bits]];
+          int unsigned slot = frame_bit / info_bits;
+          int unsigned symbol = info_symbol[frame_bit%info_bits];
+          logic [SOFT_W-1:0] value = soft_of(posterior[slot][symbol], shift);
+          beat.data[offset] = hard[slot][symbol];
+          soft_beat.data[SOFT_W*offset+:SOFT_W] = value;
+          soft_saturated += value == SOFT_W'(RELIABILITY_MAX) || value == SOFT_W'(-RELIABILITY_MAX);
+          soft_zero_ones += value == '0 && hard[slot][symbol];
         end
+      end
+      soft_beat.last = index == beats - 1;
+      if (SOFT_EN) begin
+        expected_soft.push_back(soft_beat);
       end
       if (index == beats - 1) begin
         beat.last = 1'b1;
@@ -585,6 +666,8 @@ module tb_back
   logic sent_record_valid[$];
   logic [TAG_W-1:0] sent_record_tag[$];
   slot_bits_t sent_hard[$];
+  reliability_slot_t sent_reliability[$];
+  logic [SOFT_SHIFT_W-1:0] chain_shift;
   latency_mark_t latency_marks[$];
   longint cycle;
   longint idle_cycles;
@@ -601,6 +684,10 @@ module tb_back
   longint seen_zeros;
   longint delivered_frames;
   longint delivered_invalid;
+  longint hard_taken;
+  longint soft_taken;
+  longint soft_lead;
+  longint hard_lead;
 
   function automatic void fail(string message);
     errors++;
@@ -612,14 +699,17 @@ module tb_back
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (dec_out_tvalid) begin
-        fail("dec_out_tvalid high in reset");
+      if (dec_out_tvalid || soft_out_tvalid) begin
+        fail("output tvalid high in reset");
       end
       sent_tags.delete();
       sent_record_valid.delete();
       sent_record_tag.delete();
       sent_hard.delete();
+      sent_reliability.delete();
       latency_marks.delete();
+      hard_taken = 0;
+      soft_taken = 0;
       clean = 1'b0;
       head_new = 1'b1;
     end else begin
@@ -630,13 +720,17 @@ module tb_back
           logic record_valid;
           logic [TAG_W-1:0] record_tag;
           slot_bits_t hard;
+          reliability_slot_t reliability;
           tag = sent_tags.pop_front();
           record_valid = sent_record_valid.pop_front();
           record_tag = sent_record_tag.pop_front();
           hard = sent_hard.pop_front();
+          reliability = sent_reliability.pop_front();
           if (decision.tag != tag || decision.record_valid != record_valid ||
               (record_valid && decision.record.tag != record_tag) ||
-              (tag.valid && decision.hard != hard)) begin
+              (tag.valid && decision.hard != hard) ||
+              (SOFT_EN && tag.valid && decision.reliability != reliability) ||
+              (!SOFT_EN && decision.reliability != '0)) begin
             fail($sformatf(
                  "decision %p does not match the slot sent %0d advances earlier",
                  decision.tag,
@@ -649,10 +743,17 @@ module tb_back
         sent_record_tag.push_back(chain_out.record.tag);
         begin
           slot_bits_t hard;
+          reliability_slot_t reliability;
+          if (chain_out.record_valid) begin
+            chain_shift = chain_out.record.profile.soft_shift;
+          end
           for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
             hard[symbol] = chain_out.posterior[symbol][POST_W-1];
+            reliability[symbol] =
+                RELIABILITY_W'(reliability_of(chain_out.posterior[symbol], 32'(chain_shift)));
           end
           sent_hard.push_back(hard);
+          sent_reliability.push_back(reliability);
         end
 
         if ((decision.tag.valid && decision.tag.last) || decision.tag.error) begin
@@ -716,6 +817,7 @@ module tb_back
                  beat.user
                  ));
           end
+          hard_taken++;
           if (beat.last) begin
             if (beat.user.desc_invalid) begin
               delivered_invalid++;
@@ -729,13 +831,56 @@ module tb_back
         end
       end
 
+      // soft_out against the expected soft beats, and the lead of one stream over the other
+      if (SOFT_EN && soft_out_tvalid && soft_out_tready) begin
+        soft_beat_t soft_beat;
+        if (expected_soft.size() == 0) begin
+          fail("soft beat with none expected");
+        end else begin
+          soft_beat = expected_soft.pop_front();
+          if (soft_out_tdata != soft_beat.data || soft_out_tlast != soft_beat.last) begin
+            fail($sformatf(
+                 "soft beat %h last %b, expected %h last %b",
+                 soft_out_tdata,
+                 soft_out_tlast,
+                 soft_beat.data,
+                 soft_beat.last
+                 ));
+          end
+        end
+        soft_taken++;
+      end
+
+      if (SOFT_EN) begin
+        if (soft_taken - hard_taken > soft_lead) begin
+          soft_lead = soft_taken - hard_taken;
+        end
+        if (hard_taken - soft_taken > hard_lead) begin
+          hard_lead = hard_taken - soft_taken;
+        end
+        if (soft_taken - hard_taken > longint'(OUTPUT_DEPTH) ||
+            hard_taken - soft_taken > longint'(OUTPUT_DEPTH)) begin
+          fail($sformatf("%0d hard and %0d soft beats taken", hard_taken, soft_taken));
+        end
+      end
+
+      // With both streams ready since both were empty, the two FIFOs hold the same beats
+      if (SOFT_EN && clean && (soft_out_tvalid != dec_out_tvalid ||
+                               soft_out_tlast != dec_out_tlast)) begin
+        fail("soft_out apart from dec_out while both are ready");
+      end
+
       head_new = !dec_out_tvalid || dec_out_tready;
-      if (!dec_out_tready) begin
+      if (!dec_out_tready || (SOFT_EN && !soft_out_tready)) begin
         clean = 1'b0;
-      end else if (!dec_out_tvalid && !clean) begin
+      end else if (!dec_out_tvalid && !soft_out_tvalid && !clean) begin
         clean = 1'b1;
         clean_since = cycle;
       end
+    end
+
+    if (!SOFT_EN && (soft_out_tvalid || soft_out_tdata != '0 || soft_out_tlast)) begin
+      fail("soft_out active without the soft output");
     end
 
     if (!advance) begin
@@ -744,21 +889,37 @@ module tb_back
     cycle++;
   end
 
-  // Traffic modes: output stalls from none to heavy, and decoder stalls
+  // Traffic modes: output stalls from none to heavy on each stream, and decoder stalls. Every third
+  // mode holds one output stream, each in turn, while the other runs ahead.
   bit modes_running;
 
+  function automatic int unsigned random_ready();
+    unique case ($urandom_range(
+        4, 0
+    ))
+      0, 1: return 100;
+      2: return 70;
+      3: return 30;
+      default: return 5;
+    endcase
+  endfunction
+
   initial begin
+    int unsigned mode;
+    mode = 0;
     forever begin
       repeat ($urandom_range(3000, 500)) @(posedge clk);
       if (modes_running) begin
-        unique case ($urandom_range(
-            4, 0
-        ))
-          0, 1: ready_percent = 100;
-          2: ready_percent = 70;
-          3: ready_percent = 30;
-          default: ready_percent = 5;
-        endcase
+        mode++;
+        ready_percent = random_ready();
+        soft_ready_percent = random_ready();
+        if (mode % 6 == 0) begin
+          ready_percent = 0;
+          soft_ready_percent = $urandom_range(1, 0) == 0 ? 100 : 70;
+        end else if (mode % 3 == 0) begin
+          ready_percent = $urandom_range(1, 0) == 0 ? 100 : 70;
+          soft_ready_percent = 0;
+        end
         stall_percent = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(50, 5);
       end
     end
@@ -766,6 +927,7 @@ module tb_back
 
   task automatic clear_counts();
     expected_beats.delete();
+    expected_soft.delete();
     slot_queue.delete();
     expected_frames = 0;
     expected_uncorrectable = 0;
@@ -794,15 +956,16 @@ module tb_back
       end
       add_random_frame();
     end
-    while (slot_queue.size() != 0 || expected_beats.size() != 0) begin
+    while (slot_queue.size() != 0 || expected_beats.size() != 0 || expected_soft.size() != 0) begin
       @(posedge clk);
       if (cycle - start > 64'(TIMEOUT_CYCLES)) begin
-        $fatal(1, "timeout with %0d slots and %0d beats outstanding", slot_queue.size(),
-               expected_beats.size());
+        $fatal(1, "timeout with %0d slots, %0d beats and %0d soft beats outstanding",
+               slot_queue.size(), expected_beats.size(), expected_soft.size());
       end
     end
     modes_running = 1'b0;
     ready_percent = 100;
+    soft_ready_percent = 100;
     repeat (20) @(posedge clk);
   endtask
 
@@ -835,10 +998,19 @@ module tb_back
     next_tag = '0;
     modes_running = 1'b0;
     ready_percent = 100;
+    soft_ready_percent = 100;
     stall_percent = 0;
     foreach (frame_kinds[kind]) begin
       frame_kinds[kind] = 0;
     end
+    foreach (shift_frames[shift]) begin
+      shift_frames[shift] = 0;
+    end
+    soft_saturated = 0;
+    soft_zero_ones = 0;
+    soft_lead = 0;
+    hard_lead = 0;
+    chain_shift = '0;
 
     // Profiles: random legal ones for every K, then any given as table files
     for (int kind = 0; kind < KSELS; kind++) begin
@@ -886,12 +1058,16 @@ module tb_back
     run_frames(FIRST_FRAMES);
     check_counts();
 
-    // Reset with beats waiting and a frame half through the units
+    // Reset with beats waiting, soft_out ahead of dec_out and a frame half through the units
     ready_percent = 0;
+    soft_ready_percent = 100;
     for (int unsigned frame = 0; frame < 4; frame++) begin
       add_random_frame();
     end
-    while (!dec_out_tvalid || slot_queue.size() == 0) begin
+    while (!dec_out_tvalid || slot_queue.size() == 0 || (SOFT_EN && soft_taken < hard_taken + 2)) begin
+      if (slot_queue.size() < QUEUE_LIMIT / 4) begin
+        add_random_frame();
+      end
       @(posedge clk);
     end
     rst_n <= 1'b0;
@@ -909,6 +1085,23 @@ module tb_back
     $display("markers %0d, B unshortened %0d, B = 0 %0d, B up to a beat %0d, whole beats %0d",
              frame_kinds[0], frame_kinds[1], frame_kinds[2], frame_kinds[3], frame_kinds[4]);
     $display("any shortening %0d, more than a beat %0d", frame_kinds[5], frame_kinds[6]);
+    $display("frames by SHIFT 0 to 4: %0d %0d %0d %0d %0d", shift_frames[0], shift_frames[1],
+             shift_frames[2], shift_frames[3], shift_frames[4]);
+    $display("soft values of 7 or -7 %0d, 0 with a hard one %0d", soft_saturated, soft_zero_ones);
+    foreach (shift_frames[shift]) begin
+      if (shift_frames[shift] == 0) begin
+        fail($sformatf("no frame with SHIFT %0d", shift));
+      end
+    end
+    if (soft_saturated == 0 || soft_zero_ones == 0) begin
+      fail("no saturated soft value or no zero with a hard one");
+    end
+    if (SOFT_EN) begin
+      $display("largest lead of soft_out %0d beats, of dec_out %0d beats", soft_lead, hard_lead);
+      if (soft_lead < longint'(HELD_LEAD) || hard_lead < longint'(HELD_LEAD)) begin
+        fail($sformatf("a held stream let the other lead by less than %0d beats", HELD_LEAD));
+      end
+    end
     if (latency_checks == 0) begin
       fail("no tlast beat met the conditions of the latency check");
     end

@@ -1,6 +1,6 @@
 # Unit test of the decoder back end (hv_syndrome and hv_egress) behind a behavioural stage chain, in
-# Verilator and in the simulator, for the full and the layout build, and a lint and design-rule run
-# of the two units alone
+# Verilator and in the simulator, for the full and the layout build, with and without the soft
+# output, and a lint and design-rule run of the two units alone
 
 TESTS += back
 
@@ -43,6 +43,11 @@ $(foreach size,full layout, \
     +profiles=$(BACK_DIR)/profiles-$(size).txt)))
 $(eval $(call test_run,back,no-stats-sim-6,$(BACK_DIR)/profiles-full.txt, \
   $(call sim_run,-GSTATS_EN=0 $(BACK_SOURCES),tb_back,6) +profiles=$(BACK_DIR)/profiles-full.txt))
+$(eval $(call test_run,back,no-soft-sim-7,$(BACK_DIR)/profiles-full.txt, \
+  $(call sim_run,-GSOFT_EN=0 $(BACK_SOURCES),tb_back,7) +profiles=$(BACK_DIR)/profiles-full.txt))
+$(eval $(call test_run,back,layout-no-soft-sim-8,$(BACK_DIR)/profiles-layout.txt, \
+  $(call sim_run,+define+HV_LAYOUT -GSOFT_EN=0 $(BACK_SOURCES),tb_back,8) \
+  +profiles=$(BACK_DIR)/profiles-layout.txt))
 
 # Lint, format and design rules of the back end on its own, through a wrapper with flat ports
 BACK_FORMAT := rtl/hv_syndrome.sv rtl/hv_egress.sv rtl/check/hv_syndrome_checker.sv \
@@ -53,15 +58,19 @@ lint-back:
 	$(VERIBLE_FORMAT) --verify --inplace $(BACK_FORMAT)
 	for define in "" +define+HV_LAYOUT; do \
 	  for stats in 1 0; do \
-	    $(VERILATOR) --lint-only -Wall --quiet $$define -GSTATS_EN=$$stats --top-module back_lint_top \
-	      $(LINT_WAIVERS) dv/back/back_lint.vlt $(MACRO_MODELS) -f dv/back/back_lint.f \
-	      -f $(CHECK_LIST) $(BACK_CHECKERS); \
-	    $(SLANG) $(SLANG_FLAGS) $$define -G STATS_EN=$$stats --top back_lint_top $(MACRO_MODELS) \
-	      -f dv/back/back_lint.f -f $(CHECK_LIST) $(BACK_CHECKERS); \
+	    for soft in 1 0; do \
+	      $(VERILATOR) --lint-only -Wall --quiet $$define -GSTATS_EN=$$stats -GSOFT_EN=$$soft \
+	        --top-module back_lint_top $(LINT_WAIVERS) dv/back/back_lint.vlt $(MACRO_MODELS) \
+	        -f dv/back/back_lint.f -f $(CHECK_LIST) $(BACK_CHECKERS); \
+	      $(SLANG) $(SLANG_FLAGS) $$define -G STATS_EN=$$stats -G SOFT_EN=$$soft --top back_lint_top \
+	        $(MACRO_MODELS) -f dv/back/back_lint.f -f $(CHECK_LIST) $(BACK_CHECKERS); \
+	    done; \
 	  done; \
 	done
 
 elab-back:
 	$(call elab_check,back_lint_top,dv/back/back_lint.f,,$(MACRO_MODELS),$(BACK_DIR)/elab)
 	$(call elab_check,back_lint_top,dv/back/back_lint.f,STATS_EN=0,$(MACRO_MODELS),$(BACK_DIR)/elab-no-stats)
+	$(call elab_check,back_lint_top,dv/back/back_lint.f,SOFT_EN=0,$(MACRO_MODELS),$(BACK_DIR)/elab-no-soft)
 	$(call elab_check,back_lint_top,dv/back/back_lint_layout.f,,$(MACRO_MODELS),$(BACK_DIR)/elab-layout)
+	$(call elab_check,back_lint_top,dv/back/back_lint_layout.f,SOFT_EN=0,$(MACRO_MODELS),$(BACK_DIR)/elab-layout-no-soft)
