@@ -46,6 +46,8 @@ module tb_top
       .dec_out_tdata(bus.dec_out_tdata),
       .dec_out_tlast(bus.dec_out_tlast),
       .dec_out_tuser(bus.dec_out_tuser),
+      // soft_out is not read here, so it is tied ready like an unused stream
+      .soft_out_tready(1'b1),
       .enc_desc_tvalid(bus.enc_desc_tvalid),
       .enc_desc_tready(bus.enc_desc_tready),
       .enc_desc_tdata(bus.enc_desc_tdata),
