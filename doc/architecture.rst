@@ -24,7 +24,7 @@ Block diagram
               │                                                          │
    dec_desc ─►hv_frame_sched ── advance, tags, frame records             │
               │        ▲ credit                                          │
-   llr_in ───►hv_llr_ingress ─► hv_stage x 12 ─► hv_syndrome ─► hv_egress ─► dec_out
+   llr_in ───►hv_llr_ingress ─► hv_stage x 12 ─► hv_syndrome ─► hv_egress ─► dec_out, soft_out
                  │  channel hard decisions ───────────▲
                  └─────────────────────────────────────┘
 
@@ -66,8 +66,9 @@ next descriptor is late or an invalid frame's slots are being discarded. An
 invalid descriptor's error frame rides in an empty slot as a marker, so it
 leaves in order without a side path.
 
-The egress grants credit while its output FIFO can take every beat that can
-still arrive, so a stalled framer stops the chain cleanly in any position.
+The egress grants credit while both of its output FIFOs can take every beat
+that can still arrive, so a stalled framer stops the chain cleanly in any
+position.
 Decoding depends only on the sequence of slots, never on timing.
 
 Frame records and tags
@@ -136,6 +137,38 @@ slot eight advances earlier, so this also holds across a profile change.
 The exit read of a slot at age W = 76 comes after its last write-back, which
 is at most 63 + 8 advances after entry.
 
+Syndrome and egress
+-------------------
+
+``hv_syndrome`` takes each slot as it leaves the last stage. It keeps the hard
+decisions of the running frame in banks split by slot residue and lane part,
+as in the window, rotates the taps of each check slot into check order and adds
+the unsatisfied checks to the weight of the frame. With the soft output it
+also forms the reliability min(\|P\| >> SHIFT, 7) of every symbol from its
+posterior and the SHIFT of the frame record, and delays it with the hard
+decision. The sign is not carried, because the hard decision is the sign.
+Without the soft output the reliability is zero and takes no registers.
+
+``hv_egress`` picks the information bits of each slot in frame order, drops
+the tail and the shortened bits, and packs the rest into 128-bit beats in a
+gearbox. With the soft output every gearbox element is four bits wide, the hard
+decision and its reliability, so the soft values take exactly the path of the
+hard bits. The shifters are four times as wide, and the five pipeline steps and
+EGRESS_LATENCY stay as they were. Each finished beat is split into a hard beat
+and a soft beat of 4-bit values (q = -m for a hard one, m otherwise). The two
+are written into two output FIFOs of 16 beats in the same cycle, and
+``dec_out`` and ``soft_out`` each read their own. The credit to the scheduler
+follows the fuller FIFO with a reserve of two beats, so neither can overflow.
+When one stream is held, the decoder stops once that stream's FIFO holds more
+than 14 beats, while the other stream goes on until its FIFO is empty.
+
+The soft FIFO holds 16 entries of 513 bits. That is more than the RAM
+wrapper builds from flops, so a single ``hv_fifo`` would be made of
+register-file macros, and the released floorplan only routed those clean when
+they were placed in columns at the core's edges. We therefore build the soft
+FIFO from three ``hv_fifo`` slices of 171 bits, pushed and popped together,
+and each slice stays in flops.
+
 Memories
 --------
 
@@ -148,6 +181,7 @@ channel hard decisions     decoder    1R1W delay line beside the chain, 144 bits
 tables                     hv_regs    two banks of eight 32-word profiles
 compiled profiles          hv_regs    flops, read by the two table ports
 encoder history            encoder    last 63 slots of the frame being encoded
+output FIFOs               egress     flops, 16 beats of 177 bits and, with the soft output, 16 of 513
 =========================  =========  ============================================
 
 All memories sit behind ``hv_ram_1r1w``, which builds arrays of more than
