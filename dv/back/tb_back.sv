@@ -403,6 +403,7 @@ module tb_back
   longint shift_frames[MAX_SOFT_SHIFT+1];
   longint soft_saturated;
   longint soft_zero_ones;
+  longint full_magnitude;
   longint expected_frames;
   longint expected_uncorrectable;
   longint expected_invalid;
@@ -583,6 +584,8 @@ module tb_back
           soft_beat.data[SOFT_W*offset+:SOFT_W] = value;
           soft_saturated += value == SOFT_W'(RELIABILITY_MAX) || value == SOFT_W'(-RELIABILITY_MAX);
           soft_zero_ones += value == '0 && hard[slot][symbol];
+          full_magnitude += posterior[slot][symbol] == POST_W'(POST_MAX) ||
+              posterior[slot][symbol] == POST_W'(-POST_MAX);
         end
       end
       soft_beat.last = index == beats - 1;
@@ -1008,6 +1011,7 @@ module tb_back
     end
     soft_saturated = 0;
     soft_zero_ones = 0;
+    full_magnitude = 0;
     soft_lead = 0;
     hard_lead = 0;
     chain_shift = '0;
@@ -1087,14 +1091,15 @@ module tb_back
     $display("any shortening %0d, more than a beat %0d", frame_kinds[5], frame_kinds[6]);
     $display("frames by SHIFT 0 to 4: %0d %0d %0d %0d %0d", shift_frames[0], shift_frames[1],
              shift_frames[2], shift_frames[3], shift_frames[4]);
-    $display("soft values of 7 or -7 %0d, 0 with a hard one %0d", soft_saturated, soft_zero_ones);
+    $display("posteriors of 127 or -127 %0d, soft values of 7 or -7 %0d, 0 with a hard one %0d",
+             full_magnitude, soft_saturated, soft_zero_ones);
     foreach (shift_frames[shift]) begin
       if (shift_frames[shift] == 0) begin
         fail($sformatf("no frame with SHIFT %0d", shift));
       end
     end
-    if (soft_saturated == 0 || soft_zero_ones == 0) begin
-      fail("no saturated soft value or no zero with a hard one");
+    if (full_magnitude == 0 || soft_saturated == 0 || soft_zero_ones == 0) begin
+      fail("no full posterior, no saturated soft value or no zero with a hard one");
     end
     if (SOFT_EN) begin
       $display("largest lead of soft_out %0d beats, of dec_out %0d beats", soft_lead, hard_lead);
