@@ -65,7 +65,7 @@ module hv_syndrome
     posterior_t scaled;
     magnitude = posterior[POST_W-1] ? -posterior : posterior;
     scaled = magnitude >> shift;
-    return scaled > POST_W'(RELIABILITY_MAX) ? RELIABILITY_W'(RELIABILITY_MAX) :
+    return |scaled[POST_W-1:RELIABILITY_W] ? RELIABILITY_W'(RELIABILITY_MAX) :
         scaled[RELIABILITY_W-1:0];
   endfunction
 
