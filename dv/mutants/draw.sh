@@ -37,10 +37,14 @@ random_source() {
   openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt < /dev/zero 2> /dev/null
 }
 
-# Statement lines that hold an operator, outside comments, declarations and assertions
+# Statement lines that hold an operator, outside comments, declarations and assertions. A
+# parameter declaration is skipped to its end, because a fault in a constant cannot be told apart
+# from another constant that gives the same value.
 candidates() {
   local file=$1
   awk '
+    declaration { if ($0 ~ /[;,][[:space:]]*(\/\/.*)?$/) declaration = 0; next }
+    /^[[:space:]]*(localparam|parameter)/ && $0 !~ /[;,][[:space:]]*(\/\/.*)?$/ { declaration = 1; next }
     /^[[:space:]]*\/\// { next }
     /assert|assume|cover|\$error|\$fatal|\$display/ { next }
     /for \(|rst_n|unused|genvar|^[[:space:]]*\./ { next }
@@ -49,8 +53,14 @@ candidates() {
   ' "$file"
 }
 
+# A cast width such as (WIDTH + 1)'(x) only sizes a value, so operators inside one are left alone
+without_casts() {
+  perl -pe "s/\([^()]*\)'//g" <<< "$1"
+}
+
 operator_for() {
-  local text=$1 index
+  local text index
+  text=$(without_casts "$1")
   for ((index = 0; index < ${#operators[@]}; index += 2)); do
     if [[ "$text" == *"${operators[index]}"* ]]; then
       printf '%s\t%s\n' "${operators[index]}" "${operators[index + 1]}"
@@ -58,6 +68,11 @@ operator_for() {
     fi
   done
   return 1
+}
+
+# The line with its first use of an operator outside cast widths replaced
+mutate() {
+  OLD=$2 NEW=$3 perl -pe "s/\Q\$ENV{OLD}\E(?![^()]*\)')/\$ENV{NEW}/" <<< "$1"
 }
 
 declare -a pool_control pool_data
@@ -115,6 +130,6 @@ declare -A used=()
   text=$(sed -n "${line}p" "$file")
   IFS=$'\t' read -r old new < <(operator_for "$text")
   old_line=$(sed 's/^[[:space:]]*//' <<< "$text")
-  new_line=$(sed 's/^[[:space:]]*//' <<< "${text/"$old"/"$new"}")
+  new_line=$(sed 's/^[[:space:]]*//' <<< "$(mutate "$text" "$old" "$new")")
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$kind" "$test" "$file" "$line" "$old_line" "$new_line"
 done
