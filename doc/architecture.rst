@@ -169,6 +169,11 @@ they were placed in columns at the core's edges. We therefore build the soft
 FIFO from three ``hv_fifo`` slices of 171 bits, pushed and popped together,
 and each slice stays in flops.
 
+Measured at full size with ``make synth-soft_fifo``, the FIFO takes twelve
+``fakeregfile_32x46`` macros, 5,277 cells and 1,807 um2 as one ``hv_fifo``, and
+29,619 cells and 4,348 um2 as three flop slices. The flops cost 2,541 um2 more,
+which is 0.2% of the decoder at full size (about 1.30 mm2).
+
 Memories
 --------
 
@@ -204,7 +209,7 @@ width  flops                           macros
 =====  ==============================  ============================================
 
 A stage has 48 banks of each width, so its window takes about 48,400 um2 as
-flops against 18,000 um2 as macros, of a stage of 104,346 um2 (``make
+flops against 18,000 um2 as macros, of a stage of 104,338 um2 (``make
 synth-hv_stage``). Every bank met 3.125 ns with more than 1.8 ns to spare. The
 macros are smaller, but a stage would carry 192 of them (2,304 in the decoder),
 each 32 words deep for 19 words of data. The only unit laid out with these
