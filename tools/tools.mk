@@ -58,7 +58,7 @@ endef
 # The stock layout flow on one unit, with the router as the flow's OpenROAD
 # $(call pnr_run,UNIT,WORK_FOLDER)
 pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYN_CONFIG) \
-  DESIGN_NAME=$(1) SYN_BUILD=$(abspath $(SYN_BUILD)) WORK_HOME=$(abspath $(2)) \
+  DESIGN_NAME=$(1) SYN_BUILD=$(abspath $(SYN_BUILD)) WORK_HOME=$(abspath $(2)) NUM_CORES=$(JOBS) \
   OPENROAD_EXE=$(shell command -v $(PNR)) finish
 
 # A routed netlist against the reference of its synthesis. The checker refuses inputs in its own
