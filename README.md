@@ -10,7 +10,8 @@ frames of 32 to 4,096 slots.
             │ profiles, bank stamps
  enc_desc, enc_in ──► hv_encoder ─────────────────────────────────► enc_out
  dec_desc ──► hv_frame_sched ── advance, tags, frame records
- llr_in ──► hv_llr_ingress ─► hv_stage x 12 ─► hv_syndrome ─► hv_egress ─► dec_out
+ llr_in ──► hv_llr_ingress ─► hv_stage x 12 ─► hv_syndrome ─► hv_egress ─┬─► dec_out
+                                                                          └─► soft_out
 ```
 
 ## Features
@@ -23,9 +24,14 @@ frames of 32 to 4,096 slots.
   resynchronization on tlast after invalid descriptors or a wrong frame length.
 - Offset min-sum with 5-bit LLRs, 6-bit messages and 8-bit posteriors; per-frame
   syndrome weight, uncorrectable flag and corrected-bit counters.
-- Build options: encoder, statistics counters, shortening (all present by
-  default). A layout build (`+define+HV_LAYOUT`) uses 48 symbols per slot and a
-  maximum memory of 31.
+- Soft output for an outer code: a second AXI4-Stream, `soft_out`, carries a
+  4-bit soft value for every decoded bit, beat for beat with `dec_out`. The
+  value is the final posterior shifted down by a per-profile SHIFT (0 to 4)
+  and limited to 7 in magnitude. The two streams have their own output FIFOs
+  and can be read apart, one up to 16 beats ahead of the other.
+- Build options: encoder, statistics counters, shortening, soft output (all
+  present by default). A layout build (`+define+HV_LAYOUT`) uses 48 symbols
+  per slot and a maximum memory of 31.
 
 ## Layout
 
