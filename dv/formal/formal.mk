@@ -6,7 +6,8 @@ FORMAL_DIR := $(BUILD)/formal
 
 # Each proof is one task of one .sby file, named like the proof
 FORMAL_FIFO := fifo_flops fifo_flops_odd fifo_ram fifo_ram_odd
-FORMAL_EGRESS := egress_credit egress_frame_ends egress_beats egress_bits
+FORMAL_EGRESS := egress_credit egress_credit_hard egress_lead egress_order egress_order_hard \
+  egress_frame_ends egress_frame_ends_hard egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_SCHED := sched_order sched_slots sched_advance
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
@@ -125,10 +126,13 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	  $(FORMAL_CHECKS)
 	$(SLANG) $(SLANG_FLAGS) --top hv_skid_buf $(FORMAL_CHECKS)
 	for define in "" +define+HV_LAYOUT; do \
-	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module back_lint_top $(LINT_WAIVERS) \
-	    dv/back/back_lint.vlt $(FORMAL_WRAPPER_CHECKS) -f dv/back/back_lint.f $(FORMAL_BACK_CHECKS); \
-	  $(SLANG) $(SLANG_FLAGS) $$define --top back_lint_top $(FORMAL_WRAPPER_CHECKS) \
-	    -f dv/back/back_lint.f $(FORMAL_BACK_CHECKS); \
+	  for soft in 1 0; do \
+	    $(VERILATOR) --lint-only -Wall --quiet $$define -GSOFT_EN=$$soft --top-module back_lint_top \
+	      $(LINT_WAIVERS) dv/back/back_lint.vlt $(FORMAL_WRAPPER_CHECKS) -f dv/back/back_lint.f \
+	      $(FORMAL_BACK_CHECKS); \
+	    $(SLANG) $(SLANG_FLAGS) $$define -G SOFT_EN=$$soft --top back_lint_top $(FORMAL_WRAPPER_CHECKS) \
+	      -f dv/back/back_lint.f $(FORMAL_BACK_CHECKS); \
+	  done; \
 	done
 	for define in "" +define+HV_LAYOUT; do \
 	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module enc_lint_top $(LINT_WAIVERS) \
@@ -158,6 +162,8 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	@printf '%s\n' $(BACK_PROFILES_LAYOUT) > $(FORMAL_SVA_DIR)/profiles-layout.txt
 	$(call formal_sva_run,back,$(FORMAL_BACK_SOURCES),tb_back,$(FORMAL_BACK_FULL),,)
 	$(call formal_sva_run,back-layout,$(FORMAL_BACK_LAYOUT_SOURCES),tb_back,$(FORMAL_BACK_LAYOUT),,)
+	$(call expect_pass,$(call formal_sva_sim,back-no-soft,-GSOFT_EN=0 $(FORMAL_BACK_SOURCES),tb_back, \
+	  $(FORMAL_BACK_FULL),,),$(FORMAL_SVA_DIR)/back-no-soft-sim.log)
 	@printf '%s\n' $(ENC_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-enc.txt
 	$(call formal_sva_run,enc,$(FORMAL_ENC_SOURCES),tb_enc,$(FORMAL_ENC_RUN),$(FORMAL_ENC_C),$(FORMAL_ENC_DPI))
 	$(call formal_sva_run,sched,$(FORMAL_SCHED_SOURCES),tb_sched,,,)

@@ -1,25 +1,31 @@
-// Formal harness of hv_egress: credit, and the frame ends, beat counts and bit placement of the
-// beats that enter the output FIFO
+// Formal harness of hv_egress: credit, lead and beat order of the two output FIFOs, and the frame
+// ends, beat counts and bit placement of the beats that enter them
 module hv_egress_formal
   import hv_pkg::*;
 #(
-    // Property set: CREDIT for any slot stream, or FRAME_ENDS, BEATS or BITS for a well-formed one
+    // Property set: CREDIT or ORDER for any slot stream, or FRAME_ENDS, BEATS or BITS for a
+    // well-formed one
     parameter int unsigned PROOF = 0,
+    parameter bit SOFT_EN = 1'b1,
     localparam int unsigned SYMBOL_W = $clog2(SLOT_SYMBOLS)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             advance_next,
-    input logic                             dec_out_tready,
-    input slot_tag_t                        tag,
-    input logic          [SLOT_SYMBOLS-1:0] hard,
-    input logic                             record_valid,
-    input frame_record_t                    record,
-    input logic          [    WEIGHT_W-1:0] syndrome_weight,
-    // Choices of the tracked frame and of the tracked symbol in one of its slots
-    input logic                             pick_frame,
-    input logic                             pick_bit,
-    input logic          [    SYMBOL_W-1:0] pick_symbol
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 advance_next,
+    input logic                                 dec_out_tready,
+    input logic                                 soft_out_tready,
+    input slot_tag_t                            tag,
+    input logic              [SLOT_SYMBOLS-1:0] hard,
+    input reliability_slot_t                    reliability,
+    input logic                                 record_valid,
+    input frame_record_t                        record,
+    input logic              [    WEIGHT_W-1:0] syndrome_weight,
+    // Choices of the tracked frame, of the tracked symbol in one of its slots and of the tracked
+    // output beat
+    input logic                                 pick_frame,
+    input logic                                 pick_bit,
+    input logic              [    SYMBOL_W-1:0] pick_symbol,
+    input logic                                 pick_beat
 );
 
   localparam int unsigned KSELS = 4;
@@ -32,6 +38,17 @@ module hv_egress_formal
   localparam int unsigned FRAME_ENDS = 1;
   localparam int unsigned BEATS = 2;
   localparam int unsigned BITS = 3;
+  localparam int unsigned ORDER = 4;
+
+  // Output FIFOs as built in the egress
+  localparam int unsigned OUTPUT_DEPTH = 16;
+  localparam int unsigned CREDIT_LIMIT = 14;
+  localparam int unsigned COUNT_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int unsigned POINTER_W = $clog2(OUTPUT_DEPTH);
+  localparam int unsigned SOFT_ENTRY_W = SOFT_BEAT_W + 1;
+  localparam int unsigned SOFT_SLICES = (SOFT_ENTRY_W * OUTPUT_DEPTH +
+      hv_prim_pkg::FLOP_ARRAY_MAX_BITS - 1) / hv_prim_pkg::FLOP_ARRAY_MAX_BITS;
+  localparam int unsigned SOFT_SLICE_W = (SOFT_ENTRY_W + SOFT_SLICES - 1) / SOFT_SLICES;
 
   // Advances from a slot's arrival to the push of the beat it completes
   localparam int unsigned PUSH_STAGES = 5;
@@ -85,29 +102,39 @@ module hv_egress_formal
   hv_decision_if decision ();
   hv_event_if events ();
 
-  logic                     dec_out_tvalid;
-  logic        [BEAT_W-1:0] dec_out_tdata;
-  logic                     dec_out_tlast;
-  dec_status_t              dec_out_tuser;
+  logic                          dec_out_tvalid;
+  logic        [     BEAT_W-1:0] dec_out_tdata;
+  logic                          dec_out_tlast;
+  dec_status_t                   dec_out_tuser;
+  logic                          soft_out_tvalid;
+  logic        [SOFT_BEAT_W-1:0] soft_out_tdata;
+  logic                          soft_out_tlast;
 
   assign flow.advance_next = advance_next;
   assign decision.tag = tag;
   assign decision.hard = hard;
+  assign decision.reliability = reliability;
   assign decision.record_valid = record_valid;
   assign decision.record = record;
   assign decision.syndrome_weight = syndrome_weight;
 
-  hv_egress dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flow          (flow),
-      .decision      (decision),
-      .dec_out_tvalid(dec_out_tvalid),
-      .dec_out_tready(dec_out_tready),
-      .dec_out_tdata (dec_out_tdata),
-      .dec_out_tlast (dec_out_tlast),
-      .dec_out_tuser (dec_out_tuser),
-      .events        (events)
+  hv_egress #(
+      .SOFT_EN(SOFT_EN)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flow           (flow),
+      .decision       (decision),
+      .dec_out_tvalid (dec_out_tvalid),
+      .dec_out_tready (dec_out_tready),
+      .dec_out_tdata  (dec_out_tdata),
+      .dec_out_tlast  (dec_out_tlast),
+      .dec_out_tuser  (dec_out_tuser),
+      .soft_out_tvalid(soft_out_tvalid),
+      .soft_out_tready(soft_out_tready),
+      .soft_out_tdata (soft_out_tdata),
+      .soft_out_tlast (soft_out_tlast),
+      .events         (events)
   );
 
   // Start in reset
@@ -124,18 +151,254 @@ module hv_egress_formal
     if (rst_n && advance_next) assume (flow.credit);
   end
 
+  logic hard_pop;
+  logic soft_pop;
+
+  assign hard_pop = dec_out_tvalid && dec_out_tready;
+  assign soft_pop = soft_out_tvalid && soft_out_tready;
+
+  // Room in both FIFOs while credit is high and in every advance, which makes the credit inductive
+  if (PROOF == CREDIT || PROOF == ORDER) begin : g_room
+    logic [COUNT_W-1:0] fuller;
+
+    assign fuller = dut.soft_count > dut.output_count ? dut.soft_count : dut.output_count;
+
+    always_comb begin
+      if (rst_n) begin
+        credit_room : assert (!flow.credit || 32'(fuller) <= CREDIT_LIMIT);
+        advance_room : assert (!dut.advance || 32'(fuller) <= CREDIT_LIMIT + 1);
+      end
+    end
+  end
+
   if (PROOF == CREDIT) begin : g_credit
 
     // Credit keeps room for every beat
     always_comb begin
       if (rst_n) begin
         push_never_full : assert (!(dut.push && dut.unused_full));
+        hard_count_in_range : assert (32'(dut.output_count) <= OUTPUT_DEPTH);
       end
+    end
+
+    if (SOFT_EN) begin : g_soft
+
+      // Every slice of the soft FIFO
+      always_comb begin
+        if (rst_n) begin
+          soft_push_never_full : assert (!(dut.soft_push && dut.g_soft.slice_full != '0));
+        end
+      end
+
+      // Beats taken from dec_out less beats taken from soft_out, since reset
+      localparam int unsigned LEAD_W = 7;
+
+      logic signed [LEAD_W-1:0] lead_q;
+      logic hard_taken_q;
+      logic soft_taken_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lead_q <= '0;
+          hard_taken_q <= 1'b0;
+          soft_taken_q <= 1'b0;
+        end else begin
+          lead_q <= lead_q + LEAD_W'(hard_pop) - LEAD_W'(soft_pop);
+          if (hard_pop) hard_taken_q <= 1'b1;
+          if (soft_pop) soft_taken_q <= 1'b1;
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          lead_in_range : assert (lead_q <= 7'sd16 && lead_q >= -7'sd16);
+        end
+      end
+
+      // The slices move together, and the lead is the difference of the counts
+      for (genvar slice = 0; slice < SOFT_SLICES; slice++) begin : g_slice
+        always_comb begin
+          if (rst_n) begin
+            slice_count_shared : assert (dut.g_soft.slice_count[slice] == dut.soft_count);
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          soft_count_in_range : assert (32'(dut.soft_count) <= OUTPUT_DEPTH);
+          lead_counted : assert (lead_q == LEAD_W'(dut.soft_count) - LEAD_W'(dut.output_count));
+        end
+      end
+
+      // While one stream has taken nothing since reset, the other reaches a lead of 15 and 16
+      always_comb begin
+        if (rst_n) begin
+          hard_lead_15 : cover (!soft_taken_q && lead_q == 7'sd15);
+          hard_lead_16 : cover (!soft_taken_q && lead_q == 7'sd16);
+          soft_lead_15 : cover (!hard_taken_q && lead_q == -7'sd15);
+          soft_lead_16 : cover (!hard_taken_q && lead_q == -7'sd16);
+        end
+      end
+
+    end
+
+  end else if (PROOF == ORDER) begin : g_order
+
+    typedef struct packed {
+      logic last;
+      dec_status_t user;
+      logic [BEAT_W-1:0] data;
+    } beat_t;
+
+    logic push;
+
+    assign push = dut.push;
+
+    // Beats pushed and not yet taken on dec_out
+    logic [COUNT_W-1:0] hard_waiting_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) hard_waiting_q <= '0;
+      else hard_waiting_q <= hard_waiting_q + COUNT_W'(push) - COUNT_W'(hard_pop);
+    end
+
+    // Tracked beat, followed on each stream until taken there
+    logic start_tracking;
+    logic chosen_q;
+    logic hard_tracked_q;
+    logic [COUNT_W-1:0] hard_ahead_q;
+    beat_t tracked_beat_q;
+
+    assign start_tracking = rst_n && push && pick_beat && !chosen_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chosen_q <= 1'b0;
+        hard_tracked_q <= 1'b0;
+        hard_ahead_q <= '0;
+      end else if (start_tracking) begin
+        chosen_q <= 1'b1;
+        hard_tracked_q <= 1'b1;
+        hard_ahead_q <= hard_waiting_q - COUNT_W'(hard_pop);
+        tracked_beat_q <= dut.s5_beat;
+      end else if (hard_tracked_q && hard_pop) begin
+        if (hard_ahead_q == '0) hard_tracked_q <= 1'b0;
+        else hard_ahead_q <= hard_ahead_q - 1'b1;
+      end
+    end
+
+    // Properties
+    always_comb begin
+      if (rst_n) begin
+        hard_count_follows : assert (dut.output_count == hard_waiting_q);
+        hard_valid_when_waiting : assert (dec_out_tvalid == (hard_waiting_q != '0));
+        hard_tracked_inside : assert (!hard_tracked_q || hard_ahead_q < hard_waiting_q);
+        hard_tracked_in_order :
+        assert (!hard_tracked_q || hard_ahead_q != '0 || dec_out_tdata == tracked_beat_q.data
+            && dec_out_tlast == tracked_beat_q.last && dec_out_tuser == tracked_beat_q.user);
+      end
+    end
+
+    // Invariants of the FIFO storage, which make the proof inductive
+    logic [POINTER_W-1:0] hard_tracked_entry;
+
+    assign hard_tracked_entry = dut.output_fifo.read_pointer + POINTER_W'(hard_ahead_q);
+
+    always_comb begin
+      if (rst_n) begin
+        hard_pointers :
+        assert (dut.output_fifo.write_pointer - dut.output_fifo.read_pointer
+            == POINTER_W'(dut.output_count));
+        hard_tracked_stored :
+        assert (!hard_tracked_q
+            || dut.output_fifo.g_flops.storage[hard_tracked_entry] == tracked_beat_q);
+      end
+    end
+
+    if (SOFT_EN) begin : g_soft
+
+      typedef struct packed {
+        logic last;
+        logic [SOFT_BEAT_W-1:0] data;
+      } soft_beat_t;
+
+      // Beats pushed and not yet taken on soft_out
+      logic [COUNT_W-1:0] soft_waiting_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) soft_waiting_q <= '0;
+        else soft_waiting_q <= soft_waiting_q + COUNT_W'(push) - COUNT_W'(soft_pop);
+      end
+
+      logic soft_tracked_q;
+      logic [COUNT_W-1:0] soft_ahead_q;
+      soft_beat_t tracked_soft_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          soft_tracked_q <= 1'b0;
+          soft_ahead_q   <= '0;
+        end else if (start_tracking) begin
+          soft_tracked_q <= 1'b1;
+          soft_ahead_q   <= soft_waiting_q - COUNT_W'(soft_pop);
+          tracked_soft_q <= dut.g_soft.s5_soft;
+        end else if (soft_tracked_q && soft_pop) begin
+          if (soft_ahead_q == '0) soft_tracked_q <= 1'b0;
+          else soft_ahead_q <= soft_ahead_q - 1'b1;
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          soft_valid_when_waiting : assert (soft_out_tvalid == (soft_waiting_q != '0));
+          soft_tracked_inside : assert (!soft_tracked_q || soft_ahead_q < soft_waiting_q);
+          soft_tracked_in_order :
+          assert (!soft_tracked_q || soft_ahead_q != '0 || soft_out_tdata == tracked_soft_q.data
+              && soft_out_tlast == tracked_soft_q.last);
+        end
+      end
+
+      // Each slice holds its own part of every soft beat
+      logic [SOFT_SLICES*SOFT_SLICE_W-1:0] tracked_soft_entry;
+
+      assign tracked_soft_entry = (SOFT_SLICES * SOFT_SLICE_W)'(tracked_soft_q);
+
+      for (genvar slice = 0; slice < SOFT_SLICES; slice++) begin : g_slice
+        logic [POINTER_W-1:0] write_pointer;
+        logic [POINTER_W-1:0] read_pointer;
+        logic [COUNT_W-1:0] count;
+        logic [SOFT_SLICE_W-1:0] tracked_part;
+
+        assign write_pointer = dut.g_soft.g_slice[slice].soft_fifo.write_pointer;
+        assign read_pointer = dut.g_soft.g_slice[slice].soft_fifo.read_pointer;
+        assign count = dut.g_soft.g_slice[slice].soft_fifo.count;
+        assign tracked_part = tracked_soft_entry[slice*SOFT_SLICE_W+:SOFT_SLICE_W];
+
+        always_comb begin
+          if (rst_n) begin
+            soft_count_follows : assert (count == soft_waiting_q);
+            soft_pointers : assert (write_pointer - read_pointer == POINTER_W'(count));
+            soft_tracked_stored :
+            assert (!soft_tracked_q || dut.g_soft.g_slice[slice].soft_fifo.g_flops.storage[
+                read_pointer + POINTER_W'(soft_ahead_q)] == tracked_part);
+          end
+        end
+      end
+
+    end else begin : g_no_soft
+
+      always_comb begin
+        if (rst_n) begin
+          soft_quiet : assert (!soft_out_tvalid && !soft_out_tlast);
+        end
+      end
+
     end
 
   end else begin : g_frames
 
-    // Beats are observed as they enter the output FIFO, whose order the FIFO proofs cover
+    // Beats are observed as they enter the output FIFOs, whose order the ORDER set covers
     logic advance;
     logic push;
     logic push_last;

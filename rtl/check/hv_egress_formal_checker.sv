@@ -1,24 +1,41 @@
-// Credit, frame ends and beat contents of the egress, as in its formal proofs. Beats are checked
-// as they enter the output FIFO, against beats packed here from the slots in order.
+// Credit, frame ends, beat contents, beat order on both streams and the lead of one stream over
+// the other, as in the formal proofs of the egress. Beats are checked as they enter the output
+// FIFOs against beats packed here from the slots in order, and as they leave against the beats
+// pushed.
 module hv_egress_formal_checker
   import hv_pkg::*;
-(
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           advance,
-    input logic                           push,
-    input logic                           full,
-    input slot_tag_t                      tag,
-    input logic        [SLOT_SYMBOLS-1:0] hard,
-    input logic                           record_valid,
-    input logic        [       TAG_W-1:0] record_tag,
-    input ksel_e                          record_ksel,
-    input logic        [SLOT_INDEX_W-1:0] record_forced_slot,
-    input logic        [      INFO_W-1:0] record_forced_info,
-    input logic        [    WEIGHT_W-1:0] syndrome_weight,
-    input logic                           beat_last,
-    input dec_status_t                    beat_user,
-    input logic        [      BEAT_W-1:0] beat_data
+#(
+    parameter bit SOFT_EN = 1'b1,
+    parameter int unsigned ELEMENT_W = 1 + RELIABILITY_W
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               advance,
+    input logic                               push,
+    input logic                               full,
+    input slot_tag_t                          tag,
+    input logic        [    SLOT_SYMBOLS-1:0] hard,
+    input logic                               record_valid,
+    input logic        [           TAG_W-1:0] record_tag,
+    input ksel_e                              record_ksel,
+    input logic        [    SLOT_INDEX_W-1:0] record_forced_slot,
+    input logic        [          INFO_W-1:0] record_forced_info,
+    input logic        [        WEIGHT_W-1:0] syndrome_weight,
+    input logic                               beat_last,
+    input dec_status_t                        beat_user,
+    input logic        [          BEAT_W-1:0] beat_data,
+    input logic                               beat_marker,
+    input logic                               beat_flush,
+    input logic        [BEAT_W*ELEMENT_W-1:0] beat_elements,
+    input logic                               dec_out_tvalid,
+    input logic                               dec_out_tready,
+    input logic        [          BEAT_W-1:0] dec_out_tdata,
+    input logic                               dec_out_tlast,
+    input dec_status_t                        dec_out_tuser,
+    input logic                               soft_out_tvalid,
+    input logic                               soft_out_tready,
+    input logic        [     SOFT_BEAT_W-1:0] soft_out_tdata,
+    input logic                               soft_out_tlast
 );
 
   localparam int unsigned KSELS = 4;
@@ -66,6 +83,10 @@ module hv_egress_formal_checker
 
   logic unused_reserved;
   assign unused_reserved = ^{beat_user.reserved_high, beat_user.reserved_low};
+
+  logic hard_pop;
+
+  assign hard_pop = dec_out_tvalid && dec_out_tready;
 
   // Credit
   push_never_full :
@@ -231,5 +252,130 @@ module hv_egress_formal_checker
   beat_contents :
   assert property (push && next_expected |-> beat_data == next_data && beat_last == next_last)
   else $error("beat %h, expected %h", $sampled(beat_data), $sampled(next_data));
+
+  // Beats pushed and not yet taken on dec_out, oldest first
+  typedef struct packed {
+    logic last;
+    dec_status_t user;
+    logic [BEAT_W-1:0] data;
+  } hard_beat_t;
+
+  hard_beat_t hard_beats[$];
+  int unsigned hard_waiting;
+  hard_beat_t hard_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hard_beats.delete();
+    end else begin
+      if (hard_pop && hard_beats.size() != 0) void'(hard_beats.pop_front());
+      if (push) hard_beats.push_back({beat_last, beat_user, beat_data});
+    end
+    hard_waiting <= hard_beats.size();
+    hard_head <= hard_beats.size() != 0 ? hard_beats[0] : '0;
+  end
+
+  hard_valid_when_waiting :
+  assert property (dec_out_tvalid == (hard_waiting != 0))
+  else $error("dec_out_tvalid %0b, %0d waiting", $sampled(dec_out_tvalid), $sampled(hard_waiting));
+
+  hard_in_order :
+  assert property (dec_out_tvalid && hard_waiting != 0 |-> dec_out_tdata == hard_head.data &&
+      dec_out_tlast == hard_head.last && dec_out_tuser == hard_head.user)
+  else
+    $error("dec_out beat %h, oldest pushed %h", $sampled(dec_out_tdata), $sampled(hard_head.data));
+
+  if (SOFT_EN) begin : g_soft
+
+    typedef struct packed {
+      logic last;
+      logic [SOFT_BEAT_W-1:0] data;
+    } soft_beat_t;
+
+    // The soft beat register of the egress sits in a generate block that a bind cannot reach, so
+    // we form each soft beat here from the gearbox in the advance before its push.
+    function automatic logic [SOFT_W-1:0] soft_value(logic [ELEMENT_W-1:0] element);
+      logic [SOFT_W-1:0] magnitude;
+      magnitude = SOFT_W'(element[ELEMENT_W-1:1]);
+      return element[0] ? -magnitude : magnitude;
+    endfunction
+
+    logic soft_pop;
+
+    assign soft_pop = soft_out_tvalid && soft_out_tready;
+
+    soft_beat_t next_soft;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        next_soft.last <= beat_marker || beat_flush;
+        for (int position = 0; position < BEAT_W; position++) begin
+          next_soft.data[SOFT_W*position+:SOFT_W] <= beat_marker ? '0 :
+              soft_value(beat_elements[ELEMENT_W*position+:ELEMENT_W]);
+        end
+      end
+    end
+
+    // Beats pushed and not yet taken on soft_out, oldest first
+    soft_beat_t soft_beats[$];
+    int unsigned soft_waiting;
+    soft_beat_t soft_head;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        soft_beats.delete();
+      end else begin
+        if (soft_pop && soft_beats.size() != 0) void'(soft_beats.pop_front());
+        if (push) soft_beats.push_back(next_soft);
+      end
+      soft_waiting <= soft_beats.size();
+      soft_head <= soft_beats.size() != 0 ? soft_beats[0] : '0;
+    end
+
+    soft_valid_when_waiting :
+    assert property (soft_out_tvalid == (soft_waiting != 0))
+    else $error("soft tvalid %0b, %0d waiting", $sampled(soft_out_tvalid), $sampled(soft_waiting));
+
+    soft_in_order :
+    assert property (soft_out_tvalid && soft_waiting != 0 |-> soft_out_tdata == soft_head.data &&
+        soft_out_tlast == soft_head.last)
+    else
+      $error("soft beat %h, oldest pushed %h", $sampled(soft_out_tdata), $sampled(soft_head.data));
+
+    // Beats taken from dec_out less beats taken from soft_out
+    int   lead;
+    logic hard_taken;
+    logic soft_taken;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lead <= 0;
+        hard_taken <= 1'b0;
+        soft_taken <= 1'b0;
+      end else begin
+        lead <= lead + int'(hard_pop) - int'(soft_pop);
+        if (hard_pop) hard_taken <= 1'b1;
+        if (soft_pop) soft_taken <= 1'b1;
+      end
+    end
+
+    lead_in_range :
+    assert property (lead <= 16 && lead >= -16)
+    else $error("one stream leads the other by %0d beats", $sampled(lead));
+
+    hard_lead_15 :
+    cover property (!soft_taken && lead == 15);
+    hard_lead_16 :
+    cover property (!soft_taken && lead == 16);
+    soft_lead_15 :
+    cover property (!hard_taken && lead == -15);
+    soft_lead_16 :
+    cover property (!hard_taken && lead == -16);
+
+  end else begin : g_no_soft
+    logic unused_soft;
+    assign unused_soft = ^{beat_marker, beat_flush, beat_elements, soft_out_tvalid, soft_out_tready,
+        soft_out_tdata, soft_out_tlast};
+  end
 
 endmodule
