@@ -77,6 +77,7 @@ int check_rules(const hv_build &build, const hv_profile &profile) {
   // Rule 1, supported
   if (!columns_supported(build, columns)) return 1;
   if (profile.modulus < 2 || profile.modulus > build.max_memory + 1) return 1;
+  if (profile.shift > HV_SHIFT_MAX) return 1;
   int delta = build.symbols / columns;
   for (int j = 0; j < HV_ROWS; j++)
     for (int k = 0; k < columns; k++)
@@ -133,6 +134,7 @@ int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_pr
   profile->k = 6 * (int((config >> 4) & 3) + 1);
   profile->modulus = int((config >> 8) & 0x7f);
   profile->offset = int((config >> 16) & 7);
+  profile->shift = int((config >> 20) & 7);
 
   for (int j = 0; j < HV_ROWS; j++) {
     for (int k = 0; k < HV_MAX_COLUMNS; k++) {

@@ -13,6 +13,7 @@ constexpr int kSpacing = 12;
 constexpr int kLlrMax = 15;
 constexpr int kMagnitudeMax = 31;
 constexpr int kPosteriorMax = 127;
+constexpr int kSoftMax = 7;
 constexpr int kMinFrame = 32;
 constexpr int kMaxFrame = 4096;
 

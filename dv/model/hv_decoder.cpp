@@ -133,8 +133,18 @@ void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length
   for (size_t n = 0; n < posterior.size(); n++) posterior_out[n] = int8_t(posterior[n]);
 }
 
+int hv_soft_value(int posterior, int shift) {
+  int magnitude = std::min(std::abs(posterior) >> shift, kSoftMax);
+  return posterior < 0 ? -magnitude : magnitude;
+}
+
 void hv_decode(const hv_build *build, const hv_profile *profile, int length, int shorten, const int8_t *llr,
                uint8_t *info, hv_frame_status *status) {
+  hv_decode_soft(build, profile, length, shorten, llr, info, nullptr, nullptr, status);
+}
+
+void hv_decode_soft(const hv_build *build, const hv_profile *profile, int length, int shorten, const int8_t *llr,
+                    uint8_t *info, int8_t *posterior_out, int8_t *soft, hv_frame_status *status) {
   std::memset(status, 0, sizeof *status);
   int user_bits = 0;
   if (hv_frame_geometry(build, profile, length, shorten, nullptr, nullptr, &user_bits) != 0) {
@@ -157,6 +167,8 @@ void hv_decode(const hv_build *build, const hv_profile *profile, int length, int
     old_records = new_records;
     new_records = new_records == records_a.data() ? records_b.data() : records_a.data();
   }
+  if (posterior_out)
+    for (size_t n = 0; n < posterior.size(); n++) posterior_out[n] = int8_t(posterior[n]);
 
   // Decisions and corrected counts
   size_t count = posterior.size();
@@ -169,12 +181,13 @@ void hv_decode(const hv_build *build, const hv_profile *profile, int length, int
     if (!channel && decision) status->corrected_zeros++;
   }
 
-  // Information in frame order
+  // Information and soft values in frame order
   std::memset(info, 0, (size_t(user_bits) + 7) / 8);
   for (long b = 0; b < user_bits; b++) {
     long slot = b / code.info_per_slot;
     long symbol = slot * code.symbols + code.info_symbol[b % code.info_per_slot];
     if (get_bit(hard.data(), symbol)) put_bit(info, b, 1);
+    if (soft) soft[b] = int8_t(hv_soft_value(posterior[size_t(symbol)], profile->shift));
   }
 
   status->syndrome_weight = hv_syndrome_weight(build, profile, length, hard.data());

@@ -121,6 +121,19 @@ void write_beats(std::ostream &out, const uint8_t *packed, long bits) {
   }
 }
 
+void write_soft_beats(std::ostream &out, const int8_t *soft, long bits) {
+  static const char digits[] = "0123456789abcdef";
+  long beats = std::max((bits + 127) / 128, 1L);
+  for (long beat = 0; beat < beats; beat++) {
+    std::string text;
+    for (long n = 127; n >= 0; n--) {
+      long b = beat * 128 + n;
+      text.push_back(digits[b < bits ? soft[b] & 0xf : 0]);
+    }
+    out << text << '\n';
+  }
+}
+
 void write_slots(std::ostream &out, const uint8_t *packed, int length, int symbols) {
   for (int t = 0; t < length; t++) write_hex_bits(out, packed, long(t) * symbols, symbols, symbols);
 }

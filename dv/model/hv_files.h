@@ -16,6 +16,9 @@ bool read_profile_words(const std::string &path, uint32_t words[32], std::string
 bool read_beats(std::istream &in, long bits, std::vector<uint8_t> *packed, std::string *error);
 void write_beats(std::ostream &out, const uint8_t *packed, long bits);
 
+// Soft beats: one beat per line as 128 hex digits, nibble b holds q of bit b, zero above B
+void write_soft_beats(std::ostream &out, const int8_t *soft, long bits);
+
 // Coded slots: one slot per line as Z/4 hex digits, symbol 0 at the right
 void write_slots(std::ostream &out, const uint8_t *packed, int length, int symbols);
 

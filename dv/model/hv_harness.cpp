@@ -22,7 +22,7 @@ namespace {
 const char kUsage[] =
     "usage: hv_harness COMMAND [options]\n"
     "  encode   --profile FILE --length N [--shorten S] [--input FILE] [--output FILE]\n"
-    "  decode   --profile FILE --length N [--shorten S] [--input FILE] [--output FILE]\n"
+    "  decode   --profile FILE --length N [--shorten S] [--input FILE] [--output FILE] [--soft FILE]\n"
     "  fer      --profile FILE --length N [--shorten S] --ebn0 LIST --frames F [--seed S] [--threads T]\n"
     "  channel  --profile FILE --length N [--shorten S] --ebn0 E --frames F [--seed S] [--first F0]\n"
     "           [--output FILE]\n"
@@ -137,9 +137,16 @@ int command_decode(const Options &options) {
     fail(error);
 
   std::vector<uint8_t> info(size_t((setup.user_bits + 7) / 8) + 1);
+  std::vector<int8_t> soft(size_t(setup.user_bits) + 1);
   hv_frame_status status;
-  hv_decode(&setup.build, &setup.profile, setup.length, setup.shorten, llr.data(), info.data(), &status);
+  hv_decode_soft(&setup.build, &setup.profile, setup.length, setup.shorten, llr.data(), info.data(), nullptr,
+                 soft.data(), &status);
   hv::write_beats(output_stream(options, out_file), info.data(), setup.user_bits);
+  if (options.has("soft")) {
+    std::ofstream soft_file(options.text("soft"));
+    if (!soft_file) fail("cannot open " + options.text("soft"));
+    hv::write_soft_beats(soft_file, soft.data(), setup.user_bits);
+  }
 
   std::cerr << "user_bits " << setup.user_bits << " syndrome_weight " << status.syndrome_weight
             << " uncorrectable " << status.uncorrectable << " corrected_ones " << status.corrected_ones

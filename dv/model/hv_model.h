@@ -8,7 +8,7 @@
 extern "C" {
 #endif
 
-enum { HV_ROWS = 3, HV_MAX_COLUMNS = 24, HV_MAX_SYMBOLS = 144, HV_MAX_GROUP_LANES = 24 };
+enum { HV_ROWS = 3, HV_MAX_COLUMNS = 24, HV_MAX_SYMBOLS = 144, HV_MAX_GROUP_LANES = 24, HV_SHIFT_MAX = 4 };
 
 // Build size: symbols 144 with 6 lane groups and memory 63, or 48, 3 and 31
 typedef struct {
@@ -25,6 +25,7 @@ typedef struct {
   int k;
   int modulus;
   int offset;
+  int shift;
   int delay[HV_ROWS][HV_MAX_COLUMNS];
   int rotation[HV_ROWS][HV_MAX_COLUMNS];
 } hv_profile;
@@ -78,6 +79,15 @@ void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length
 // Whole decoder: llr holds N * Z values in -16..15. info receives B bits as in hv_encode.
 void hv_decode(const hv_build *build, const hv_profile *profile, int length, int shorten,
                const int8_t *llr, uint8_t *info, hv_frame_status *status);
+
+// Whole decoder with its soft output. posterior receives the N * Z posteriors after the last
+// stage (slot-major) and soft the B soft values q in frame order; either may be NULL.
+void hv_decode_soft(const hv_build *build, const hv_profile *profile, int length, int shorten,
+                    const int8_t *llr, uint8_t *info, int8_t *posterior, int8_t *soft,
+                    hv_frame_status *status);
+
+// Soft value q = sign(P) * min(|P| >> shift, 7) of a posterior
+int hv_soft_value(int posterior, int shift);
 
 // Syndrome weight of N * Z hard decisions packed as in hv_encode
 int hv_syndrome_weight(const hv_build *build, const hv_profile *profile, int length,

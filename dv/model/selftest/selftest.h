@@ -34,6 +34,7 @@ struct TableFields {
   int ksel = 0;
   int modulus = 32;
   int offset = 1;
+  int shift = 0;
   int mother_delay[HV_ROWS][HV_MAX_COLUMNS] = {};
   int rotation[HV_ROWS][HV_MAX_COLUMNS] = {};
 };
@@ -65,6 +66,7 @@ void test_geometry(Checker &checker);
 void test_frames(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_short_frames(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_arithmetic(Checker &checker);
+void test_soft_values(Checker &checker);
 void test_channel(Checker &checker);
 void test_noisy_decode(Checker &checker, const std::vector<TestProfile> &profiles);
 

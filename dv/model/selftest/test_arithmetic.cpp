@@ -143,6 +143,38 @@ void test_arithmetic(Checker &checker) {
   }
 }
 
+void test_soft_values(Checker &checker) {
+  struct Case {
+    int shift;
+    int posterior;
+    int q;
+  };
+  // The specification's example at SHIFT 2, then limits and rounding toward zero at other shifts
+  const Case cases[] = {
+      {2, -127, -7}, {2, -9, -2}, {2, -3, 0},   {2, 0, 0},    {2, 5, 1},    {2, 40, 7},
+      {0, 0, 0},     {0, -1, -1}, {0, 7, 7},    {0, 8, 7},    {0, -8, -7},  {0, 127, 7},
+      {1, -1, 0},    {1, -2, -1}, {1, 15, 7},   {1, 13, 6},   {3, -56, -7}, {3, -55, -6},
+      {3, 7, 0},     {4, -15, 0}, {4, -16, -1}, {4, 111, 6},  {4, 112, 7},  {4, -127, -7},
+      {4, 127, 7},
+  };
+  for (const Case &item : cases)
+    checker.expect_equal(hv_soft_value(item.posterior, item.shift), item.q,
+                         "q of P = " + std::to_string(item.posterior) + " at SHIFT " + std::to_string(item.shift));
+
+  // Every posterior and shift: q in -7..7, its sign that of the hard decision where it is nonzero
+  bool in_range = true;
+  bool signs = true;
+  for (int shift = 0; shift <= HV_SHIFT_MAX; shift++) {
+    for (int posterior = -127; posterior <= 127; posterior++) {
+      int q = hv_soft_value(posterior, shift);
+      in_range = in_range && q >= -7 && q <= 7;
+      signs = signs && (q == 0 || (q < 0) == (posterior < 0));
+    }
+  }
+  checker.expect(in_range, "q lies in -7..7");
+  checker.expect(signs, "a nonzero q has the sign of the posterior");
+}
+
 void test_channel(Checker &checker) {
   // Quantizer, in steps of 1 / kLlrScale
   checker.expect_equal(quantize_llr(2.5 / kLlrScale), 3, "quantizer: 2.5 steps round away from zero");

@@ -311,6 +311,29 @@ void test_noisy_decode(Checker &checker, const std::vector<TestProfile> &profile
                              setup.name + ": syndrome weight of the decisions");
         checker.expect(status.corrected_ones == ones && status.corrected_zeros == zeros,
                        setup.name + ": corrected counts of the decisions");
+
+        // Soft values of the same posteriors at every SHIFT, with the rule written out again
+        for (int shift = 0; shift <= 4; shift++) {
+          std::string name = setup.name + " SHIFT " + std::to_string(shift);
+          hv_profile profile = setup.profile;
+          profile.shift = shift;
+          std::vector<uint8_t> info(size_t(user + 7) / 8 + 1);
+          std::vector<int8_t> soft(size_t(user), 99);
+          std::vector<int8_t> final_posterior(bits);
+          hv_frame_status soft_status;
+          hv_decode_soft(&setup.build, &profile, length, shorten, llr.data(), info.data(), final_posterior.data(),
+                         soft.data(), &soft_status);
+          checker.expect(final_posterior == posterior, name + ": posteriors after stage 11");
+          checker.expect(same_bits(info, decoded, user), name + ": same decisions");
+          int mismatches = 0;
+          for (long b = 0; b < user; b++) {
+            long symbol = b / layout.info_per_slot * layout.symbols + layout.info_symbol[size_t(b % layout.info_per_slot)];
+            int value = posterior[size_t(symbol)];
+            int magnitude = std::min((value < 0 ? -value : value) / (1 << shift), 7);
+            mismatches += soft[size_t(b)] != (value < 0 ? -magnitude : magnitude);
+          }
+          checker.expect_equal(mismatches, 0, name + ": soft values of the information bits");
+        }
       }
     }
     checker.expect(errors <= 1, setup.name + ": " + std::to_string(errors) + " of " + std::to_string(frames) +

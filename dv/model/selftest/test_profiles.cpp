@@ -39,6 +39,7 @@ void test_rules(Checker &checker) {
     checker.expect_equal(profile.k, 6, "fields: K");
     checker.expect_equal(profile.modulus, 32, "fields: M");
     checker.expect_equal(profile.offset, 5, "fields: offset");
+    checker.expect_equal(profile.shift, 0, "fields: SHIFT");
     checker.expect_equal(profile.delay[2][4], 27, "fields: mother delay reduced modulo M");
     checker.expect_equal(profile.delay[1][1], 26, "fields: delay (1, 1)");
     checker.expect_equal(profile.rotation[0][1], 23, "fields: rotation (0, 1)");
@@ -57,6 +58,7 @@ void test_rules(Checker &checker) {
     hv_profile_from_words(&build, words, &profile);
     checker.expect_equal(profile.k, 24, "word layout: K");
     checker.expect_equal(profile.offset, 2, "word layout: offset");
+    checker.expect_equal(profile.shift, 0, "word layout: SHIFT");
     checker.expect_equal(profile.delay[0][0], 1, "word layout: byte 4");
     checker.expect_equal(profile.delay[0][3], 0, "word layout: byte 7 reduced");
     checker.expect_equal(profile.rotation[0][1], 3, "word layout: rotation entry 1");
@@ -98,6 +100,33 @@ void test_rules(Checker &checker) {
     fields.modulus = 1;
     fields.mother_delay[0][3] = 13;
     checker.expect_equal(rule_of(fields), 1, "rules 1 and 2 broken report 1");
+  }
+  {
+    // SHIFT is word 0 bits 22:20
+    hv_build build;
+    hv_build_default(&build, 0);
+    uint32_t words[32];
+    hv_profile profile;
+    TableFields fields = base;
+    for (int shift = 0; shift < 8; shift++) {
+      fields.shift = shift;
+      table_words(fields, words);
+      checker.expect_equal(words[0] >> 20 & 7, shift, "SHIFT " + std::to_string(shift) + ": word 0 bits 22:20");
+      int rule = hv_profile_from_words(&build, words, &profile);
+      checker.expect_equal(profile.shift, shift, "SHIFT " + std::to_string(shift) + ": parsed");
+      checker.expect_equal(rule, shift <= 4 ? 0 : 1, "rule 1: SHIFT " + std::to_string(shift));
+    }
+    fields.shift = 5;
+    fields.mother_delay[1][0] = 5;
+    checker.expect_equal(rule_of(fields), 1, "rules 1 (SHIFT 5) and 3 broken report 1");
+    fields.shift = 7;
+    fields.enable = 0;
+    checker.expect_equal(rule_of(fields), 0, "SHIFT 7 in a disabled profile is not checked");
+    fields = base;
+    fields.shift = 4;
+    fields.ksel = 2;
+    fields.modulus = 20;
+    checker.expect_equal(rule_of(fields, 1), 1, "rule 1: K = 18 in the layout build with SHIFT 4");
   }
 
   // Rule 2, parity
