@@ -12,6 +12,7 @@
 `include "tb_scoreboard.svh"
 `include "tb_coverage.svh"
 `include "tb_dec_monitor.svh"
+`include "tb_soft_monitor.svh"
 `include "tb_enc_monitor.svh"
 `include "tb_env.svh"
 `include "tb_tests.svh"

@@ -9,6 +9,11 @@ class tb_dec_job extends tb_job;
   longint unsigned corrected_ones;
   longint unsigned corrected_zeros;
   int beats_seen;
+  int shift;
+
+  // Soft stream, checked on its own
+  int soft_beats_seen;
+  bit soft_checked;
 
   // Timing at llr_* and dec_out_*
   longint unsigned first_cycle;
@@ -33,6 +38,6 @@ class tb_dec_job extends tb_job;
   endfunction
 
   function void release_model();
-    if (sent && checked) tb_dec_free(id);
+    if (sent && checked && soft_checked) tb_dec_free(id);
   endfunction
 endclass

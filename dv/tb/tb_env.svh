@@ -10,6 +10,7 @@ class tb_env;
   tb_info_driver info;
   tb_dec_monitor dec_out;
   tb_enc_monitor enc_out;
+  tb_soft_monitor soft_out;
   tb_scoreboard board;
   tb_coverage coverage;
 
@@ -48,6 +49,7 @@ class tb_env;
     board = new(bus, shared);
     dec_out = new(bus, shared, board, random.split());
     enc_out = new(bus, shared, board, random.split());
+    soft_out = new(bus, shared, board, random.split());
     coverage = new(bus, shared, board);
     longest_frame = 300;
     ebn0_low = 1.5;
@@ -98,6 +100,7 @@ class tb_env;
     bus.enc_desc_tvalid <= 1'b0;
     bus.enc_in_tvalid <= 1'b0;
     bus.dec_out_tready <= 1'b0;
+    bus.soft_out_tready <= 1'b0;
     bus.enc_out_tready <= 1'b0;
     irq_enable = IRQ_ENABLE_RESET;
     fork
@@ -105,6 +108,7 @@ class tb_env;
       dec_desc.run();
       llr.run();
       dec_out.run();
+      soft_out.run();
       watchdog();
       coverage.run();
       loopback_run();
@@ -251,12 +255,29 @@ class tb_env;
     end
   endtask
 
+  // An image read from a file gets the soft output's SHIFT as it is loaded into a bank. The SHIFT
+  // goes round 0..4 from a random start, so that a bank of five entries or more has each of them.
+  // Images made by the testbench keep theirs, so that a kept entry stays the same profile.
+  protected function void choose_shifts(inout int entries[PROFILES]);
+    int shift = random.below(SOFT_SHIFTS);
+    for (int p = 0; p < PROFILES; p++) begin
+      if (entries[p] < 0 || tb_image_shift_chosen(entries[p]) != 0) continue;
+      entries[p] = tb_image_reshift(entries[p], shift);
+      shift = (shift + 1) % SOFT_SHIFTS;
+    end
+  endfunction
+
+  function int image_shift(int image);
+    return int'(tb_image_word(image, 0) >> SOFT_SHIFT_LSB) & 7;
+  endfunction
+
   // Writes all 32 words of every entry of the inactive bank. A disabled entry gets CFG zero and
   // random words, which the commit must not check.
   task load_bank(int entries[PROFILES]);
     int bank;
     logic [APB_DATA_W-1:0] value;
     bank = 1 - shared.active_bank;
+    choose_shifts(entries);
     wait_inactive_free();
     for (int p = 0; p < PROFILES; p++) begin
       for (int w = 0; w < PROFILE_WORDS; w++) begin
@@ -282,6 +303,7 @@ class tb_env;
     value[BUILD_ENCODER] = shared.has_encoder;
     value[BUILD_STATISTICS] = shared.has_statistics;
     value[BUILD_SHORTENING] = shared.has_shortening;
+    value[BUILD_SOFT_OUTPUT] = shared.has_soft;
     return value;
   endfunction
 
@@ -461,6 +483,7 @@ class tb_env;
     tb_dec_job job = new();
     fill_job(job, profile, length, shorten);
     job.id = tb_dec_new(job.bank, profile, job.tag, length, shorten);
+    job.shift = tb_dec_shift(job.id);
     return job;
   endfunction
 
@@ -708,12 +731,13 @@ class tb_env;
 
   function string progress();
     return $sformatf(
-        "waiting: decoder descriptors %0d, LLR frames %0d, encoder descriptors %0d, info frames %0d, decoded frames %0d, coded frames %0d, loopback %0d",
+        "waiting: decoder descriptors %0d, LLR frames %0d, encoder descriptors %0d, info frames %0d, decoded frames %0d, soft frames %0d, coded frames %0d, loopback %0d",
         dec_desc.waiting(),
         llr.waiting(),
         enc_desc.waiting(),
         info.waiting(),
         board.dec_expected.size(),
+        board.soft_expected.size(),
         board.enc_expected.size(),
         board.loopback.size()
     );
@@ -732,6 +756,13 @@ class tb_env;
                        board.dec_expected[0].describe(),
                        board.dec_expected[0].beats_seen,
                        board.dec_expected[0].beats
+                       ));
+        if (board.soft_expected.size() > 0)
+          shared.error($sformatf(
+                       "next soft frame: %s, %0d of %0d beats seen",
+                       board.soft_expected[0].describe(),
+                       board.soft_expected[0].soft_beats_seen,
+                       board.soft_expected[0].beats
                        ));
         if (board.enc_expected.size() > 0)
           shared.error($sformatf(
@@ -809,6 +840,12 @@ class tb_env;
         "frames: %0d decoded (%0d uncorrectable, %0d noiseless checked against their source), %0d error frames, %0d coded",
         board.dec_frames, board.dec_uncorrectable, board.dec_exact, board.dec_error_frames,
         board.enc_frames);
+    if (shared.has_soft)
+      $display(
+          "soft output: %0d frames checked, the two decoder outputs at most %0d beats apart",
+          board.soft_frames,
+          board.most_lead
+      );
     $display("APB: %0d transfers, at most %0d wait states", apb.transfers, apb.most_wait_states);
     if (board.latency_checked > 0) begin
       $display("latency: %0d frames checked, %0d to %0d cycles, formula %0d, %0d failed",

@@ -32,6 +32,10 @@ interface tb_fec_if
   logic [BEAT_W-1:0] dec_out_tdata;
   logic dec_out_tlast;
   logic [DEC_USER_W-1:0] dec_out_tuser;
+  logic soft_out_tvalid;
+  logic soft_out_tready;
+  logic [SOFT_BEAT_W-1:0] soft_out_tdata;
+  logic soft_out_tlast;
 
   // Encoder
   logic enc_desc_tvalid;

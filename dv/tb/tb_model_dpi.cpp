@@ -18,6 +18,8 @@ constexpr int kWords = 32;
 constexpr int kProfiles = 8;
 constexpr int kBanks = 2;
 constexpr int kBeatBits = 128;
+constexpr int kSoftBits = 4;
+constexpr int kShiftMax = 4;
 constexpr int kLlrBits = 5;
 constexpr int kMinFrame = 32;
 constexpr int kMaxFrame = 4096;
@@ -44,6 +46,8 @@ enum Shape { kShapeNormal = 0, kShapeEarly = 1, kShapeMissing = 2, kShapeAny = 3
 struct Image {
   std::string name;
   uint32_t words[kWords];
+  // SHIFT set by the testbench rather than taken from the file
+  bool shift_chosen = false;
 };
 
 struct Descriptor {
@@ -68,6 +72,7 @@ struct DecoderJob {
   int last_slot = -1;
   int flags = 0;
   std::vector<uint8_t> info;  // model decision, B bits
+  std::vector<int8_t> soft;   // model soft values, B values
   hv_frame_status status{};
   int beats = 0;
 };
@@ -89,6 +94,7 @@ bool known[kBanks][kProfiles][kWords];
 hv_profile committed[kBanks][kProfiles];
 std::map<int, DecoderJob> decoder_jobs;
 std::map<int, EncoderJob> encoder_jobs;
+std::map<std::pair<int, int>, int> shifted_images;
 int next_job = 1;
 
 uint64_t splitmix(uint64_t *state) {
@@ -136,7 +142,7 @@ int parity_column(int columns, int row) { return (columns / build.lane_groups) *
 bool same_profile(const hv_profile &a, const hv_profile &b) {
   if (a.enabled != b.enabled) return false;
   if (!a.enabled) return true;
-  if (a.k != b.k || a.modulus != b.modulus || a.offset != b.offset) return false;
+  if (a.k != b.k || a.modulus != b.modulus || a.offset != b.offset || a.shift != b.shift) return false;
   for (int j = 0; j < HV_ROWS; j++)
     for (int k = 0; k < a.k; k++)
       if (a.delay[j][k] != b.delay[j][k] || a.rotation[j][k] != b.rotation[j][k]) return false;
@@ -320,8 +326,11 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
     };
     switch (rule) {
       case 1:
-        if (draw >> 40 & 1) {
-          int modulus = (draw >> 41 & 1) ? build.max_memory + 2 : 1;
+        if ((draw >> 40) % 3 == 2) {
+          uint32_t shift = uint32_t(kShiftMax + 1 + int((draw >> 48) % 3));
+          trial.words[0] = (trial.words[0] & ~(7u << 20)) | (shift << 20);
+        } else if ((draw >> 40) % 3 == 1) {
+          int modulus = (draw >> 42 & 1) ? build.max_memory + 2 : 1;
           trial.words[0] = (trial.words[0] & ~(0x7fu << 8)) | (uint32_t(modulus) << 8);
         } else {
           int entry = HV_MAX_COLUMNS * row + column;
@@ -348,6 +357,7 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
     hv_profile check;
     if (hv_profile_from_words(&build, trial.words, &check) == rule) {
       trial.name = base.name + "_rule" + std::to_string(rule);
+      trial.shift_chosen = true;
       images.push_back(trial);
       return int(images.size()) - 1;
     }
@@ -361,6 +371,7 @@ int tb_image_reoffset(int image) {
   int offset = (trial.words[0] >> 16) & 7;
   trial.words[0] = (trial.words[0] & ~(7u << 16)) | (uint32_t((offset + 1) % 4) << 16);
   trial.name += "_offset";
+  trial.shift_chosen = true;
   hv_profile check;
   if (hv_profile_from_words(&build, trial.words, &check) != 0) return -1;
   images.push_back(trial);
@@ -372,9 +383,26 @@ int tb_image_degree(int image, int select) {
   Image trial = images.at(size_t(image));
   trial.words[0] = (trial.words[0] & ~(3u << 4)) | (uint32_t(select & 3) << 4);
   trial.name += "_k" + std::to_string(6 * ((select & 3) + 1));
+  trial.shift_chosen = true;
   images.push_back(trial);
   return int(images.size()) - 1;
 }
+
+// A copy of an image with the soft output's SHIFT set, made once for each image and SHIFT
+int tb_image_reshift(int image, int shift) {
+  auto key = std::make_pair(image, shift);
+  auto found = shifted_images.find(key);
+  if (found != shifted_images.end()) return found->second;
+  Image trial = images.at(size_t(image));
+  trial.words[0] = (trial.words[0] & ~(7u << 20)) | (uint32_t(shift & 7) << 20);
+  trial.name += "_s" + std::to_string(shift & 7);
+  trial.shift_chosen = true;
+  images.push_back(trial);
+  shifted_images[key] = int(images.size()) - 1;
+  return int(images.size()) - 1;
+}
+
+int tb_image_shift_chosen(int image) { return images.at(size_t(image)).shift_chosen; }
 
 // Table banks as written over APB, and their committed profiles
 
@@ -436,6 +464,8 @@ int tb_profile_same(int profile) { return same_profile(committed[0][profile], co
 int tb_profile_memory(int bank, int profile) { return committed[bank][profile].modulus - 1; }
 
 int tb_profile_columns(int bank, int profile) { return committed[bank][profile].k; }
+
+int tb_profile_shift(int bank, int profile) { return committed[bank][profile].shift; }
 
 int tb_profile_info_bits(int bank, int profile) {
   const hv_profile &p = committed[bank][profile];
@@ -581,6 +611,7 @@ int tb_dec_finish(int id) {
     job->status = hv_frame_status{};
     job->status.desc_invalid = 1;
     job->info.clear();
+    job->soft.clear();
     job->beats = 1;
     return job->beats;
   }
@@ -590,7 +621,9 @@ int tb_dec_finish(int id) {
   std::copy(job->llr.begin(), job->llr.begin() + long(used), frame.begin());
 
   job->info = bit_vector(std::max(desc.user_bits, 1));
-  hv_decode(&build, &desc.profile, desc.length, desc.shorten, frame.data(), job->info.data(), &job->status);
+  job->soft.assign(size_t(std::max(desc.user_bits, 1)), 0);
+  hv_decode_soft(&build, &desc.profile, desc.length, desc.shorten, frame.data(), job->info.data(), nullptr,
+                 job->soft.data(), &job->status);
   job->status.tag = desc.tag;
   job->status.tlast_early = (job->flags & kFlagEarly) != 0;
   job->status.tlast_missing = (job->flags & kFlagMissing) != 0;
@@ -654,6 +687,23 @@ void tb_dec_beat(int id, int beat, svBitVecVal *expected, svBitVecVal *source) {
   if (!job || !job->desc.valid) return;
   pack_beat(job->info, job->desc.user_bits, beat, expected);
   if (job->source_known) pack_beat(job->source, job->desc.user_bits, beat, source);
+}
+
+// Expected soft beat: nibble b holds q of bit 128 * beat + b, zero above B and in error frames
+void tb_dec_soft_beat(int id, int beat, svBitVecVal *expected) {
+  DecoderJob *job = decoder_job(id);
+  clear_vector(expected, kBeatBits * kSoftBits);
+  if (!job || !job->desc.valid) return;
+  for (int n = 0; n < kBeatBits; n++) {
+    long b = long(beat) * kBeatBits + n;
+    if (b < job->desc.user_bits) put_field(expected, n * kSoftBits, kSoftBits, uint32_t(job->soft[size_t(b)]) & 0xfu);
+  }
+}
+
+// SHIFT of the frame's profile, or -1 for an invalid descriptor
+int tb_dec_shift(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job && job->desc.valid ? job->desc.profile.shift : -1;
 }
 
 void tb_dec_user(int id, svBitVecVal *user) {

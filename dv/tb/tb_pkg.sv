@@ -16,9 +16,9 @@ package tb_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0B7C_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0F7C_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
 
@@ -26,9 +26,16 @@ package tb_pkg;
   localparam int unsigned BUILD_ENCODER = 20;
   localparam int unsigned BUILD_STATISTICS = 21;
   localparam int unsigned BUILD_SHORTENING = 22;
+  localparam int unsigned BUILD_SOFT_OUTPUT = 23;
   localparam int unsigned MAX_WAIT_STATES = 2;
   localparam int unsigned COMMIT_LIMIT = 4096;
   localparam int unsigned REPORT_LIMIT = 40;
+
+  // Soft output: a 4-bit q per decoded bit, SHIFT in CFG bits 22:20 of a profile
+  localparam int unsigned SOFT_NIBBLE_W = 4;
+  localparam int unsigned SOFT_SHIFT_LSB = 20;
+  localparam int unsigned SOFT_SHIFTS = 5;
+  localparam int unsigned SOFT_FIFO_DEPTH = 16;
 
   // CTRL and STATUS fields
   localparam int unsigned CTRL_COMMIT = 0;
@@ -122,6 +129,11 @@ package tb_pkg;
     input int image,
     input int select
   );
+  import "DPI-C" function int tb_image_reshift(
+    input int image,
+    input int shift
+  );
+  import "DPI-C" function int tb_image_shift_chosen(input int image);
   import "DPI-C" function void tb_model_shortening(input int enabled);
 
   import "DPI-C" function void tb_table_write(
@@ -156,6 +168,10 @@ package tb_pkg;
     input int profile
   );
   import "DPI-C" function int tb_profile_columns(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_shift(
     input int bank,
     input int profile
   );
@@ -232,6 +248,12 @@ package tb_pkg;
     output bit [BEAT_W-1:0] expected,
     output bit [BEAT_W-1:0] source
   );
+  import "DPI-C" function void tb_dec_soft_beat(
+    input int id,
+    input int beat,
+    output bit [SOFT_BEAT_W-1:0] expected
+  );
+  import "DPI-C" function int tb_dec_shift(input int id);
   import "DPI-C" function void tb_dec_user(
     input int id,
     output bit [DEC_USER_W-1:0] user

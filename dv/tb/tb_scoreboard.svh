@@ -4,6 +4,7 @@ class tb_scoreboard;
   protected tb_shared shared;
 
   tb_dec_job dec_expected[$];
+  tb_dec_job soft_expected[$];
   tb_enc_job enc_expected[$];
 
   // Coded frames waiting for the demapper model
@@ -27,6 +28,12 @@ class tb_scoreboard;
   int dec_error_frames;
   int dec_uncorrectable;
   int dec_exact;
+  int soft_frames;
+
+  // Beats taken on each decoder output since reset
+  longint unsigned dec_beats_taken;
+  longint unsigned soft_beats_taken;
+  longint unsigned most_lead;
   int enc_frames;
   int latency_checked;
   int latency_failed;
@@ -49,13 +56,17 @@ class tb_scoreboard;
   endfunction
 
   function bit idle();
-    return dec_expected.size() == 0 && enc_expected.size() == 0 && loopback.size() == 0;
+    return dec_expected.size() == 0 && soft_expected.size() == 0 && enc_expected.size() == 0 &&
+        loopback.size() == 0;
   endfunction
 
   // Frames in flight are dropped by a reset, and the counters and interrupt status are cleared
   function void flush();
     dec_expected.delete();
+    soft_expected.delete();
     enc_expected.delete();
+    dec_beats_taken  = 0;
+    soft_beats_taken = 0;
     loopback.delete();
     coded_valid_known = 1'b0;
     foreach (counters[n]) counters[n] = 0;
@@ -64,6 +75,8 @@ class tb_scoreboard;
 
   function void expect_dec(tb_dec_job job);
     dec_expected.push_back(job);
+    if (shared.has_soft) soft_expected.push_back(job);
+    else job.soft_checked = 1'b1;
     if (job.valid()) begin
       counters[COUNT_DEC_FRAMES]++;
       counters[COUNT_CORRECTED_ONES] += job.corrected_ones;
@@ -137,6 +150,8 @@ class tb_scoreboard;
     int index;
 
     shared.last_activity = bus.cycle;
+    dec_beats_taken++;
+    check_lead();
     if (dec_expected.size() == 0) begin
       shared.error($sformatf("dec_out: unexpected beat, tlast %b tuser 0x%012h", last, user));
       return;
@@ -198,6 +213,74 @@ class tb_scoreboard;
       if (job.uncorrectable()) dec_uncorrectable++;
       if (job.exact()) dec_exact++;
       check_latency(job);
+      job.release_model();
+    end
+  endfunction
+
+  // Beats that one decoder output has delivered ahead of the other
+  function longint unsigned lead();
+    return dec_beats_taken > soft_beats_taken ? dec_beats_taken - soft_beats_taken :
+        soft_beats_taken - dec_beats_taken;
+  endfunction
+
+  // Each output FIFO holds 16 beats, so one stream can never be more than 16 beats ahead
+  protected function void check_lead();
+    if (!shared.has_soft) return;
+    if (lead() > most_lead) most_lead = lead();
+    if (lead() > longint'(SOFT_FIFO_DEPTH))
+      shared.error($sformatf(
+                   "dec_out has delivered %0d beats and soft_out %0d since reset, more than %0d apart",
+                   dec_beats_taken,
+                   soft_beats_taken,
+                   SOFT_FIFO_DEPTH
+                   ));
+  endfunction
+
+  // Soft values, in order and independently of dec_out
+  function void soft_beat(logic [SOFT_BEAT_W-1:0] data, logic last);
+    tb_dec_job job;
+    bit [SOFT_BEAT_W-1:0] expected;
+    bit expected_last;
+    int index;
+
+    shared.last_activity = bus.cycle;
+    soft_beats_taken++;
+    check_lead();
+    if (soft_expected.size() == 0) begin
+      shared.error($sformatf("soft_out: unexpected beat, tlast %b", last));
+      return;
+    end
+    job   = soft_expected[0];
+    index = job.soft_beats_seen;
+    tb_dec_soft_beat(job.id, index, expected);
+    expected_last = index == job.beats - 1;
+
+    if (data !== expected)
+      shared.error($sformatf(
+                   "soft_out: %s SHIFT %0d beat %0d of %0d: data expected %h seen %h (differing bits %h)",
+                   job.describe(),
+                   job.shift,
+                   index,
+                   job.beats,
+                   expected,
+                   data,
+                   expected ^ data
+                   ));
+    if (last !== expected_last)
+      shared.error($sformatf(
+                   "soft_out: %s beat %0d of %0d: tlast expected %b seen %b",
+                   job.describe(),
+                   index,
+                   job.beats,
+                   expected_last,
+                   last
+                   ));
+    job.soft_beats_seen++;
+
+    if (last === 1'b1 || expected_last) begin
+      void'(soft_expected.pop_front());
+      job.soft_checked = 1'b1;
+      soft_frames++;
       job.release_model();
     end
   endfunction

@@ -13,6 +13,7 @@ class tb_tests;
   bit has_encoder = 1'b1;
   bit has_statistics = 1'b1;
   bit has_shortening = 1'b1;
+  bit has_soft = 1'b1;
 
   function new(virtual tb_fec_if bus);
     this.bus = bus;
@@ -34,8 +35,9 @@ class tb_tests;
     env.shared.has_encoder = has_encoder;
     env.shared.has_statistics = has_statistics;
     env.shared.has_shortening = has_shortening;
-    $display("options: encoder %0b, statistics %0b, shortening %0b", has_encoder, has_statistics,
-             has_shortening);
+    env.shared.has_soft = has_soft;
+    $display("options: encoder %0b, statistics %0b, shortening %0b, soft output %0b", has_encoder,
+             has_statistics, has_shortening, has_soft);
     if (longest >= 200) env.longest_frame = longest;
     random = env.random.split();
     if (!env.load_images(profiles)) begin
@@ -76,6 +78,7 @@ class tb_tests;
     env.info.stall.set(percent, longest);
     env.dec_out.stall.set(percent, longest);
     env.enc_out.stall.set(percent, longest);
+    env.soft_out.stall.set(percent, longest);
   endfunction
 
   // Each stream end gets its own stall rate, up to percent
@@ -86,6 +89,7 @@ class tb_tests;
     env.info.stall.set(random.below(percent + 1), random.between(1, longest));
     env.dec_out.stall.set(random.below(percent + 1), random.between(1, longest));
     env.enc_out.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.soft_out.stall.set(random.below(percent + 1), random.between(1, longest));
   endfunction
 
   task wait_queue_below(int limit);
@@ -124,19 +128,26 @@ class tb_tests;
     end
   endtask
 
-  // New table entries: each enabled entry keeps its image, gets another one or a copy with
-  // another offset; disabled entries stay disabled
+  // New table entries: each enabled entry keeps its image, gets another one, a copy with another
+  // offset or a copy with another SHIFT; disabled entries stay disabled
   function void rewrite_entries(output int entries[PROFILES]);
     int bank = env.shared.active_bank;
     int image;
     int choice;
+    int shift;
     for (int p = 0; p < PROFILES; p++) begin
       image = env.committed_image[bank][p];
       entries[p] = image;
-      choice = random.below(3);
+      choice = random.below(4);
       if (image < 0 || choice == 0) continue;
-      if (choice == 1) entries[p] = env.usable[random.below(env.usable.size())];
-      else if (tb_image_reoffset(image) >= 0) entries[p] = tb_images() - 1;
+      if (choice == 1) begin
+        entries[p] = env.usable[random.below(env.usable.size())];
+      end else if (choice == 2) begin
+        if (tb_image_reoffset(image) >= 0) entries[p] = tb_images() - 1;
+      end else begin
+        shift = (env.image_shift(image) + random.between(1, SOFT_SHIFTS - 1)) % SOFT_SHIFTS;
+        entries[p] = tb_image_reshift(image, shift);
+      end
     end
   endfunction
 
@@ -520,6 +531,24 @@ class tb_tests;
       env.drain();
     end
 
+    // A SHIFT above 4 breaks rule 1
+    foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+    profile = enabled_profile();
+    entries[profile] = tb_image_reshift(entries[profile], SOFT_SHIFTS + random.below(3));
+    env.load_bank(entries);
+    env.commit();
+    if (env.expected_commit_rule() != 1)
+      env.shared.error($sformatf(
+                       "model: a SHIFT of %0d breaks rule %0d",
+                       env.image_shift(
+                           entries[profile]
+                       ),
+                       env.expected_commit_rule()
+                       ));
+    env.check_counters();
+    env.submit_dec(good_dec());
+    env.drain();
+
 `ifdef HV_LAYOUT
     // K = 18 does not divide the 48-symbol slot, so a profile with it breaks rule 1
     foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
@@ -864,15 +893,17 @@ class tb_tests;
   task test_xstart();
     int count = frames == 0 ? 64 : frames;
     int unknown = 0;
-    logic [10:0] controls;
-    logic [10:0] unknown_bits;
-    logic [10:0] shown_bits = '0;
+    logic [12:0] controls;
+    logic [12:0] unknown_bits;
+    logic [12:0] shown_bits = '0;
     for (int n = 0; n < count; n++) begin
       controls = {
         bus.dec_desc_tready,
         bus.llr_tready,
         bus.dec_out_tvalid,
         bus.dec_out_tlast,
+        bus.soft_out_tvalid,
+        bus.soft_out_tlast,
         bus.enc_desc_tready,
         bus.enc_in_tready,
         bus.enc_out_tvalid,
@@ -887,8 +918,10 @@ class tb_tests;
       // Shown whenever the set of unknown outputs changes
       if (unknown_bits != shown_bits)
         $display(
-            "cycle %0d after reset: dec_desc_tready %b, llr_tready %b, dec_out_tvalid %b, dec_out_tlast %b, enc_desc_tready %b, enc_in_tready %b, enc_out_tvalid %b, enc_out_tlast %b, pready %b, pslverr %b, irq %b",
+            "cycle %0d after reset: dec_desc_tready %b, llr_tready %b, dec_out_tvalid %b, dec_out_tlast %b, soft_out_tvalid %b, soft_out_tlast %b, enc_desc_tready %b, enc_in_tready %b, enc_out_tvalid %b, enc_out_tlast %b, pready %b, pslverr %b, irq %b",
             n,
+            controls[12],
+            controls[11],
             controls[10],
             controls[9],
             controls[8],

@@ -5,7 +5,8 @@ module tb_top
 #(
     parameter bit ENCODER_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
-    parameter bit SHORTENING_EN = 1'b1
+    parameter bit SHORTENING_EN = 1'b1,
+    parameter bit SOFT_EN = 1'b1
 );
 
   // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
@@ -19,7 +20,8 @@ module tb_top
   hv_fec_top #(
       .ENCODER_EN(ENCODER_EN),
       .STATS_EN(STATS_EN),
-      .SHORTENING_EN(SHORTENING_EN)
+      .SHORTENING_EN(SHORTENING_EN),
+      .SOFT_EN(SOFT_EN)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -46,6 +48,10 @@ module tb_top
       .dec_out_tdata(bus.dec_out_tdata),
       .dec_out_tlast(bus.dec_out_tlast),
       .dec_out_tuser(bus.dec_out_tuser),
+      .soft_out_tvalid(bus.soft_out_tvalid),
+      .soft_out_tready(bus.soft_out_tready),
+      .soft_out_tdata(bus.soft_out_tdata),
+      .soft_out_tlast(bus.soft_out_tlast),
       .enc_desc_tvalid(bus.enc_desc_tvalid),
       .enc_desc_tready(bus.enc_desc_tready),
       .enc_desc_tdata(bus.enc_desc_tdata),
@@ -74,13 +80,14 @@ module tb_top
   end
 
   // Port rules of the specification
-  logic [7:0] handshakes;
+  logic [8:0] handshakes;
   assign handshakes = {
     bus.dec_desc_tready,
     bus.llr_tready,
     bus.enc_desc_tready,
     bus.enc_in_tready,
     bus.dec_out_tvalid,
+    bus.soft_out_tvalid,
     bus.enc_out_tvalid,
     bus.pready,
     bus.irq
@@ -95,8 +102,12 @@ module tb_top
   else failed("a tready, tvalid, pready or irq output is not low in reset");
 
   known_controls :
-  assert property (@(posedge clk) !$isunknown({handshakes, bus.pslverr}))
+  assert property (@(posedge clk) !$isunknown({handshakes, bus.pslverr, bus.soft_out_tlast}))
   else failed("a control output is unknown");
+
+  soft_out_tlast_idle :
+  assert property (@(posedge clk) !bus.soft_out_tvalid |-> !bus.soft_out_tlast)
+  else failed("soft_out_tlast high without soft_out_tvalid");
 
   dec_out_held :
   assert property (@(posedge clk) bus.dec_out_tvalid && !bus.dec_out_tready |=> bus.dec_out_tvalid
@@ -104,6 +115,13 @@ module tb_top
       {bus.dec_out_tdata, bus.dec_out_tlast, bus.dec_out_tuser}
   ))
   else failed("dec_out changed before its transfer");
+
+  soft_out_held :
+  assert property (@(posedge clk) bus.soft_out_tvalid && !bus.soft_out_tready |=>
+      bus.soft_out_tvalid && $stable(
+      {bus.soft_out_tdata, bus.soft_out_tlast}
+  ))
+  else failed("soft_out changed before its transfer");
 
   enc_out_held :
   assert property (@(posedge clk) bus.enc_out_tvalid && !bus.enc_out_tready |=> bus.enc_out_tvalid
@@ -117,6 +135,12 @@ module tb_top
       {bus.dec_out_tdata, bus.dec_out_tlast, bus.dec_out_tuser}
   ))
   else failed("dec_out payload unknown");
+
+  soft_out_known :
+  assert property (@(posedge clk) bus.soft_out_tvalid |-> !$isunknown(
+      {bus.soft_out_tdata, bus.soft_out_tlast}
+  ))
+  else failed("soft_out payload unknown");
 
   enc_out_known :
   assert property (@(posedge clk) bus.enc_out_tvalid |-> !$isunknown(
@@ -142,6 +166,15 @@ module tb_top
     else failed("an output of the absent encoder is not low");
   end
 
+  // Without the soft output the stream stays zero while the testbench drives its tready at random
+  if (!SOFT_EN) begin : g_no_soft
+    soft_tied_off :
+    assert property (@(posedge clk) disable iff (1'b0) {
+      bus.soft_out_tvalid, bus.soft_out_tdata, bus.soft_out_tlast
+    } == '0)
+    else failed("an output of the absent soft output is not low");
+  end
+
   function automatic void failed(string message);
     assertion_failures++;
     $display("ERROR time %0t: assertion: %s", $time, message);
@@ -153,6 +186,7 @@ module tb_top
     tests.has_encoder = ENCODER_EN;
     tests.has_statistics = STATS_EN;
     tests.has_shortening = SHORTENING_EN;
+    tests.has_soft = SOFT_EN;
     tests.run();
     $finish;
   end
