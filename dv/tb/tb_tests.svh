@@ -60,6 +60,10 @@ class tb_tests;
       "gate": test_gate();
       "xstart": test_xstart();
       "back_to_back": test_back_to_back();
+      "soft_backpressure": test_soft_backpressure();
+      "soft_delay": test_soft_delay();
+      "soft_hold": test_soft_hold();
+      "soft_reset": test_soft_reset();
       default: begin
         env.shared.error($sformatf("unknown test '%s'", name));
         env.report();
@@ -1057,5 +1061,259 @@ class tb_tests;
     env.cycles(64);
     env.llr.stall.paused = 1'b0;
     env.drain();
+  endtask
+  // Soft output
+
+  // Random frames with random backpressure on each decoder output, and long holds of one output
+  // while the other runs ahead
+  task test_soft_backpressure();
+    if (frames == 0) frames = 40;
+    env.setup_tables(PROFILES - 1);
+    random_stalls(30, 8);
+    stop_generators = 1'b0;
+    fork
+      begin
+        decoder_generator(frames, 16);
+        stop_generators = 1'b1;
+      end
+      begin
+        while (!stop_generators) begin
+          output_stalls(random.below(5));
+          for (int n = random.between(500, 3000); n > 0 && !stop_generators; n--) env.cycles(1);
+          env.dec_out.stall.paused  = 1'b0;
+          env.soft_out.stall.paused = 1'b0;
+        end
+      end
+    join
+    env.dec_out.stall.paused  = 1'b0;
+    env.soft_out.stall.paused = 1'b0;
+    env.drain();
+  endtask
+
+  // Stalls of the two decoder outputs: 0 and 1 hold one of them, the others stall each on its own
+  function void output_stalls(int mode);
+    env.llr.stall.set(random.below(31), random.between(1, 6));
+    env.dec_out.stall.set(random.below(61), random.between(1, 30));
+    env.soft_out.stall.set(random.below(61), random.between(1, 30));
+    case (mode)
+      0: begin
+        env.soft_out.stall.paused = 1'b1;
+        env.dec_out.stall.set(random.below(11), random.between(1, 4));
+      end
+      1: begin
+        env.dec_out.stall.paused = 1'b1;
+        env.soft_out.stall.set(random.below(11), random.between(1, 4));
+      end
+      2: env.dec_out.stall.set(0, 1);
+      3: env.soft_out.stall.set(0, 1);
+      default: ;
+    endcase
+  endfunction
+
+  // A long frame without shortening, so that it has many beats
+  function tb_dec_job long_dec();
+    int profile = enabled_profile();
+    int length;
+    int shorten;
+    env.frame_size(profile, SIZE_LONG, length, shorten);
+    return env.make_dec(profile, length, 0, CHANNEL_AWGN, 3.0 + real'(random.below(20)) / 10.0);
+  endfunction
+
+  // Input utilization with a soft_out sink that takes soft beat i only D cycles after it took hard
+  // beat i, with back-to-back 256-slot frames of random profiles and descriptors queued ahead
+  task test_soft_delay();
+    localparam int unsigned LENGTH = 256;
+    int delays[3] = '{1, 4, 12};
+    real utilization;
+    channel_e channel;
+    longint unsigned span;
+    if (frames == 0) frames = 12;
+    env.setup_tables(PROFILES);
+    all_stalls(0, 1);
+
+    foreach (delays[d]) begin
+      if (env.shared.has_soft) env.soft_out.follow_dec_out(delays[d]);
+      env.llr.stall.paused = 1'b1;
+      for (int n = 0; n < frames; n++) begin
+        channel = random.chance(50) ? CHANNEL_AWGN : CHANNEL_NOISELESS;
+        env.submit_dec(env.make_dec(enabled_profile(), LENGTH, 0, channel, 3.5));
+      end
+      env.cycles(64);
+      env.llr.clear_measurement();
+      env.llr.stall.paused = 1'b0;
+      env.drain();
+      env.soft_out.stop_following();
+
+      span = env.llr.last_accept - env.llr.first_accept + 1;
+      utilization = real'(env.llr.accepted) / real'(span);
+      $display("soft delay %0d: %0d LLR slots in %0d cycles, utilization %.2f%%", delays[d],
+               env.llr.accepted, span, 100.0 * utilization);
+      if (env.llr.accepted != longint'(frames) * LENGTH)
+        env.shared.error($sformatf(
+                         "soft delay %0d: %0d slots accepted, %0d sent",
+                         delays[d],
+                         env.llr.accepted,
+                         frames * LENGTH
+                         ));
+      if (utilization < 0.98)
+        env.shared.error(
+            $sformatf(
+            "soft delay %0d: input utilization %.2f%% is below 98%%", delays[d], 100.0 * utilization
+            ));
+    end
+  endtask
+
+  // One decoder output held while the other is always ready, until the decoder stops; the free
+  // output must then lead by 15 or 16 beats. Without the soft output, soft_out_tready stays low
+  // throughout and the decoder must not stop for it.
+  task test_soft_hold();
+    int rounds = frames == 0 ? 2 : frames;
+    env.setup_tables(PROFILES);
+    if (!env.shared.has_soft) env.soft_out.stall.paused = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      hold_round(1'b1);
+      hold_round(1'b0);
+    end
+    env.soft_out.stall.paused = 1'b0;
+  endtask
+
+  localparam longint unsigned STOPPED_CYCLES = 300;
+
+  // The free output still has frames to deliver
+  function bit free_pending(bit hold_soft);
+    if (hold_soft || !env.shared.has_soft) return env.board.dec_expected.size() > 0;
+    return env.board.soft_expected.size() > 0;
+  endfunction
+
+  task hold_round(bit hold_soft);
+    tb_stall held;
+    string held_name;
+    string free_name;
+    longint unsigned held_taken;
+    longint unsigned free_taken;
+    longint unsigned start;
+    longint unsigned accepted;
+    longint unsigned low;
+    longint unsigned lead;
+    longint unsigned quiet;
+    bit stopped;
+    all_stalls(0, 1);
+    if (!env.shared.has_soft) env.soft_out.stall.paused = 1'b1;
+    held = hold_soft ? env.soft_out.stall : env.dec_out.stall;
+    held_name = hold_soft ? "soft_out" : "dec_out";
+    free_name = hold_soft ? "dec_out" : "soft_out";
+
+    // Long frames, so that the decoder still has LLR slots when it stops
+    for (int n = 0; n < 4; n++) env.submit_dec(long_dec());
+    start = env.board.dec_beats_taken;
+    while (env.board.dec_beats_taken < start + 3) env.cycles(1);
+    held.paused = 1'b1;
+    held_taken = hold_soft ? env.board.soft_beats_taken : env.board.dec_beats_taken;
+
+    // The decoder has stopped when it has neither advanced nor taken an LLR slot for a while
+    quiet = 0;
+    start = bus.cycle;
+    while (quiet < STOPPED_CYCLES && bus.cycle - start < 20_000 && free_pending(
+        hold_soft
+    )) begin
+      accepted = env.llr.accepted;
+      low = bus.advance_low;
+      env.cycles(1);
+      if (env.llr.accepted == accepted && bus.advance_low != low) quiet++;
+      else quiet = 0;
+    end
+    stopped = quiet >= STOPPED_CYCLES;
+
+    if (hold_soft && !env.shared.has_soft) begin
+      if (stopped)
+        env.shared.error($sformatf(
+                         "decoder stopped in cycle %0d with soft_out_tready low in a build without the soft output",
+                         bus.cycle - STOPPED_CYCLES
+                         ));
+      else $display("cycle %0d: soft_out_tready held low, the decoder goes on", bus.cycle);
+      held.paused = 1'b0;
+      env.soft_out.stall.paused = 1'b1;
+      env.drain();
+      return;
+    end
+
+    free_taken = hold_soft ? env.board.dec_beats_taken : env.board.soft_beats_taken;
+    if (!stopped) begin
+      env.shared.error($sformatf(
+                       "%s held since cycle %0d: the decoder has not stopped", held_name, start));
+    end else if (!env.shared.has_soft) begin
+      $display("cycle %0d: dec_out held, the decoder stopped", bus.cycle - STOPPED_CYCLES);
+    end else begin
+      lead = free_taken - (hold_soft ? env.board.soft_beats_taken : env.board.dec_beats_taken);
+      $display("cycle %0d: %s held, the decoder stopped with %s %0d beats ahead",
+               bus.cycle - STOPPED_CYCLES, held_name, free_name, lead);
+      if ((hold_soft ? env.board.soft_beats_taken : env.board.dec_beats_taken) != held_taken)
+        env.shared.error($sformatf("%s took beats while it was held", held_name));
+      if (lead + 1 < longint'(SOFT_FIFO_DEPTH) || lead > longint'(SOFT_FIFO_DEPTH))
+        env.shared.error($sformatf(
+                         "%s held: the decoder stopped with %s %0d beats ahead, expected %0d or %0d",
+                         held_name,
+                         free_name,
+                         lead,
+                         SOFT_FIFO_DEPTH - 1,
+                         SOFT_FIFO_DEPTH
+                         ));
+    end
+    held.paused = 1'b0;
+    if (!env.shared.has_soft) env.soft_out.stall.paused = 1'b1;
+    env.drain();
+  endtask
+
+  // Reset while one decoder output is several beats ahead of the other inside a frame, then clean
+  // frames on both outputs
+  task test_soft_reset();
+    int rounds = frames == 0 ? 3 : frames;
+    tb_stall held;
+    bit hold_soft;
+    int target;
+    longint unsigned start;
+    tb_dec_job hard_job;
+    tb_dec_job soft_job;
+    for (int round = 0; round < rounds; round++) begin
+      env.setup_tables(PROFILES - 1);
+      all_stalls(0, 1);
+      env.llr.stall.set(10, 4);
+      for (int n = 0; n < 3; n++) env.submit_dec(long_dec());
+
+      // Hold one output inside the first frame until the other leads by the target
+      hold_soft = round % 2 == 0;
+      held = hold_soft ? env.soft_out.stall : env.dec_out.stall;
+      target = random.between(3, 12);
+      start = env.board.dec_beats_taken;
+      while (env.board.dec_beats_taken < start + 2) env.cycles(1);
+      env.cycles(random.below(8));
+      held.paused = 1'b1;
+      start = bus.cycle;
+      while (env.board.lead() < longint'(target) && bus.cycle - start < 20_000) env.cycles(1);
+      hard_job = env.board.dec_expected.size() > 0 ? env.board.dec_expected[0] : null;
+      soft_job = env.board.soft_expected.size() > 0 ? env.board.soft_expected[0] : null;
+      if (env.board.lead() < longint'(target) || hard_job == null || hard_job != soft_job) begin
+        env.shared.error($sformatf(
+                         "soft reset: %s held, the outputs are %0d beats apart, not %0d inside one frame",
+                         hold_soft ? "soft_out" : "dec_out",
+                         env.board.lead(),
+                         target
+                         ));
+      end else begin
+        $display("cycle %0d: reset with dec_out at beat %0d and soft_out at beat %0d of %s",
+                 bus.cycle, hard_job.beats_seen, soft_job.soft_beats_seen, hard_job.describe());
+      end
+      env.reset(random.between(1, 12), 1'b0);
+      held.paused = 1'b0;
+      env.drain();
+      env.check_counters();
+
+      // Clean frames after the reset, with stalls on both outputs
+      env.setup_tables(PROFILES - 1);
+      random_stalls(30, 8);
+      for (int n = 0; n < 6; n++) env.submit_dec(good_dec(-1, env.random_size()));
+      env.drain();
+      env.check_counters();
+    end
   endtask
 endclass
