@@ -131,6 +131,13 @@ class tb_coverage;
     add_point("reset_first_cycle_enc_desc");
     add_point("reset_first_cycle_enc_in");
     add_point("wrong_check_full_magnitude");
+    for (int shift = 0; shift < SOFT_SHIFTS; shift++) add_point($sformatf("soft_shift_%0d", shift));
+    add_point("soft_q_plus_7");
+    add_point("soft_q_minus_7");
+    add_point("soft_q_zero_on_hard_one");
+    add_point("soft_streams_8_beats_apart");
+    add_point("soft_held_until_credit_stop");
+    add_point("soft_tlast_with_dec_tlast");
   endfunction
 
   protected function void count_frame();
@@ -211,6 +218,16 @@ class tb_coverage;
   protected int previous_memory;
   protected longint unsigned previous_last;
 
+  // Soft output: SHIFT of each decoder frame in order (-1 for an error frame), beats taken on
+  // each output since reset, and the beats of the output that is ahead, for pairing
+  protected int soft_shifts[$];
+  protected longint unsigned hard_taken;
+  protected longint unsigned soft_taken;
+  protected longint unsigned soft_finished;
+  protected logic [BEAT_W-1:0] hard_beats[$];
+  protected logic [SOFT_BEAT_W-1:0] soft_beats[$];
+  protected int credit_held;
+
   // Commit outcome: requested, then pending seen clear, then decided on the next STATUS read
   protected int commit_state;
   protected int commit_old_bank;
@@ -248,6 +265,7 @@ class tb_coverage;
       dec_finished++;
       if (dec_in_flight.size() > 0) void'(dec_in_flight.pop_front());
     end
+    if (shared.has_soft) soft_output();
     if (bus.enc_desc_tvalid === 1'b1 && bus.enc_desc_tready === 1'b1) enc_descriptor();
     if (bus.enc_in_tvalid === 1'b1 && bus.enc_in_tready === 1'b1)
       info_in_packet = bus.enc_in_tlast !== 1'b1;
@@ -271,6 +289,13 @@ class tb_coverage;
     dec_finished = 0;
     previous_valid = 1'b0;
     commit_state = 0;
+    soft_shifts.delete();
+    hard_beats.delete();
+    soft_beats.delete();
+    hard_taken = 0;
+    soft_taken = 0;
+    soft_finished = 0;
+    credit_held = 0;
   endfunction
 
   protected function void first_cycle();
@@ -358,6 +383,9 @@ class tb_coverage;
     end
     dec_unpaired.push_back(frame);
     dec_in_flight.push_back(frame);
+    if (shared.has_soft)
+      soft_shifts.push_back(kind == 0 ? tb_profile_shift(
+                            shared.active_bank, int'(descriptor.profile)) : -1);
   endfunction
 
   protected function void enc_descriptor();
@@ -422,6 +450,73 @@ class tb_coverage;
       previous_columns = frame.columns;
       previous_memory = frame.memory;
       previous_last = packet.last;
+    end
+  endfunction
+
+  // Soft output
+
+  protected function void soft_output();
+    bit hard_transfer = bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready === 1'b1;
+    bit soft_transfer = bus.soft_out_tvalid === 1'b1 && bus.soft_out_tready === 1'b1;
+    bit hard_held;
+    bit soft_held;
+    int shift;
+
+    if (hard_transfer) begin
+      hard_taken++;
+      hard_beats.push_back(bus.dec_out_tdata);
+    end
+    if (soft_transfer) begin
+      soft_taken++;
+      soft_beats.push_back(bus.soft_out_tdata);
+      soft_values(bus.soft_out_tdata);
+      if (bus.soft_out_tlast === 1'b1) begin
+        soft_finished++;
+        shift = soft_shifts.size() > 0 ? soft_shifts.pop_front() : -1;
+        if (shift >= 0 && shift < SOFT_SHIFTS) hit($sformatf("soft_shift_%0d", shift));
+      end
+    end
+    if (hard_transfer && soft_transfer && bus.dec_out_tlast === 1'b1 && bus.soft_out_tlast === 1'b1)
+      hit("soft_tlast_with_dec_tlast");
+    if ((hard_transfer || soft_transfer) &&
+        (hard_taken == soft_taken + 8 || soft_taken == hard_taken + 8))
+      hit("soft_streams_8_beats_apart");
+    while (hard_beats.size() > 0 && soft_beats.size() > 0) begin
+      pair_beats(hard_beats.pop_front(), soft_beats.pop_front());
+    end
+
+    // One output held with the other drained, a frame in flight, and the decoder not advancing
+    // although an LLR slot is offered, for 32 cycles in a row
+    hard_held = bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready !== 1'b1;
+    soft_held = bus.soft_out_tvalid === 1'b1 && bus.soft_out_tready !== 1'b1;
+    if (((hard_held && bus.soft_out_tvalid !== 1'b1 && dec_started > dec_finished) ||
+         (soft_held && bus.dec_out_tvalid !== 1'b1 && dec_started > soft_finished)) &&
+        bus.advance !== 1'b1 && bus.llr_tvalid === 1'b1)
+      credit_held++;
+    else credit_held = 0;
+    if (credit_held == EGRESS_HOLD) hit("soft_held_until_credit_stop");
+  endfunction
+
+  protected function void soft_values(logic [SOFT_BEAT_W-1:0] data);
+    logic [SOFT_NIBBLE_W-1:0] q;
+    bit plus = 1'b0;
+    bit minus = 1'b0;
+    for (int b = 0; b < BEAT_W; b++) begin
+      q = data[SOFT_NIBBLE_W*b+:SOFT_NIBBLE_W];
+      plus = plus || q == 4'h7;
+      minus = minus || q == 4'h9;
+    end
+    if (plus) hit("soft_q_plus_7");
+    if (minus) hit("soft_q_minus_7");
+  endfunction
+
+  // A decision of 1 whose posterior lies in -2^SHIFT < P < 0
+  protected function void pair_beats(logic [BEAT_W-1:0] hard, logic [SOFT_BEAT_W-1:0] values);
+    for (int b = 0; b < BEAT_W; b++) begin
+      if (hard[b] === 1'b1 && values[SOFT_NIBBLE_W*b+:SOFT_NIBBLE_W] == '0) begin
+        hit("soft_q_zero_on_hard_one");
+        return;
+      end
     end
   endfunction
 
