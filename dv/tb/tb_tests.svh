@@ -1067,7 +1067,7 @@ class tb_tests;
   // Random frames with random backpressure on each decoder output, and long holds of one output
   // while the other runs ahead
   task test_soft_backpressure();
-    if (frames == 0) frames = 40;
+    if (frames == 0) frames = 60;
     env.setup_tables(PROFILES - 1);
     random_stalls(30, 8);
     stop_generators = 1'b0;
@@ -1208,6 +1208,9 @@ class tb_tests;
     start = env.board.dec_beats_taken;
     while (env.board.dec_beats_taken < start + 3) env.cycles(1);
     held.paused = 1'b1;
+
+    // The tready already driven for the next edge still takes a beat
+    env.cycles(1);
     held_taken = hold_soft ? env.board.soft_beats_taken : env.board.dec_beats_taken;
 
     // The decoder has stopped when it has neither advanced nor taken an LLR slot for a while
