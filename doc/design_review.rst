@@ -152,3 +152,59 @@ says so.
        (``make test-tb_errors``): an invalid descriptor with B = 0 followed by
        valid frames. Formal proof of the encoder descriptor queue
        (``make formal``).
+
+Soft output
+-----------
+
+The soft output was reviewed in the same way before its RTL was written, by
+working frames through the two output streams and the credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 13
+     - With one output FIFO whose entry left only when both streams had taken
+       it, an outer code behind a three-cycle framer, which takes soft beat i
+       only once hard beat i has left the framer, made each beat wait for the
+       other stream. K = 24 frames of 256 slots then gave one beat in four
+       cycles and about 30% input utilization, and a framer that needs beat
+       i + 1 before it releases beat i deadlocked. One stream's tvalid also
+       waited on the other's tready.
+     - high
+     - Two output FIFOs, written together and read apart. Each tvalid is its
+       own FIFO not empty, and the credit comes from the fuller FIFO. The
+       specification states how far one stream can run ahead (at most 16
+       beats, and at least 15 while the other is held).
+     - Top-level test ``make test-tb_soft_delay``: a sink that takes soft
+       beat i only after hard beat i has passed a delay line, at several
+       delays, with input utilization of at least 98% on back-to-back
+       256-slot frames. ``make test-tb_soft_hold`` holds each stream until the
+       credit stops the decoder, measures the lead, then releases it, and
+       every frame is checked bit-exactly.
+   * - 14
+     - A reset in the cycle after ``dec_out`` took beat 3 of a frame while
+       ``soft_out`` had taken only beat 2 leaves the two sinks one beat apart,
+       so a sink that pairs beats in order mispairs every later frame.
+     - medium
+     - The specification says that reset drops the rest of such a frame on
+       both streams at whatever beat each has reached, and that sinks restart
+       with the block's reset.
+     - Top-level test ``make test-tb_soft_reset``: resets with the two
+       streams 4 to 11 beats apart inside a frame, then frames after each
+       reset bit-exact on both streams.
+   * - 15
+     - A soft FIFO of 16 entries of 512 bits is 8,192 bits, past the RAM
+       wrapper's flop limit, so the egress would silently have gained
+       register-file macros, which the released floorplan routed clean only
+       when they stood in columns at the core's edges.
+     - medium
+     - The soft FIFO is built from flop slices below the limit. The areas of
+       both forms are compared in ``doc/architecture.rst``.
+     - ``make synth-hv_egress`` and ``make pnr-hv_egress`` with the soft
+       output present.
