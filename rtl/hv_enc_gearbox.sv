@@ -60,6 +60,22 @@ module hv_enc_gearbox
     endcase
   endfunction
 
+  // Bits that a slot takes with this much information left
+  function automatic logic [INFO_W-1:0] take_of(logic [BITS_W-1:0] remaining,
+                                                logic [INFO_W-1:0] info_bits);
+    take_of = remaining < BITS_W'(info_bits) ? INFO_W'(remaining) : info_bits;
+  endfunction
+
+  // A beat merged into the accumulator's bits at the fill level
+  function automatic logic [ACCUMULATOR_W-1:0] append(
+      logic [ACCUMULATOR_W-1:0] bits, logic [FILL_W-1:0] fill, logic [BEAT_W-1:0] data);
+    logic [ACCUMULATOR_W-1:0] keep;
+    for (int unsigned bit_index = 0; bit_index < ACCUMULATOR_W; bit_index++) begin
+      keep[bit_index] = FILL_W'(bit_index) < fill;
+    end
+    append = (bits & keep) | (ACCUMULATOR_W'(data) << fill);
+  endfunction
+
   // Registers
   packet_state_e packet_state_q;
   logic [BEAT_INDEX_W-1:0] beat_index_q;
@@ -73,18 +89,20 @@ module hv_enc_gearbox
   logic [SLOT_INDEX_W-1:0] walk_last_index_q;
   logic [BITS_W-1:0] walk_remaining_q;
   logic [INFO_W-1:0] walk_info_bits_q;
+  logic [INFO_W-1:0] take_q;
+  logic draws_q;
+  logic takes_rest_q;
   logic [TAG_W-1:0] walk_tag_q;
   enc_code_t walk_code_q;
 
   logic [ACCUMULATOR_W-1:0] accumulator_q;
   logic [FILL_W-1:0] fill_q;
+  logic [FILL_W-1:0] place_q;
   logic owned_q;
   logic ended_q;
 
   // Slot walk. A frame whose packet starts while the walk is free goes straight to the walk, so
   // that its first slot is not a cycle late.
-  logic [INFO_W-1:0] take;
-  logic draws;
   logic data_ready;
   logic emit;
   logic walk_done;
@@ -94,18 +112,16 @@ module hv_enc_gearbox
   logic load_walk;
   frame_t incoming;
   frame_t walk_source;
+  logic [INFO_W-1:0] loaded_info_bits;
+  logic [SLOT_INDEX_W-1:0] index_after;
+  logic [BITS_W-1:0] remaining_after;
 
-  assign take = walk_remaining_q < BITS_W'(walk_info_bits_q)
-      ? INFO_W'(walk_remaining_q) : walk_info_bits_q;
+  assign data_ready = ended_q || (fill_q != '0 && fill_q >= FILL_W'(take_q));
 
-  // Slot 0 of a frame without information still waits for its ignored beat
-  assign draws = walk_remaining_q != '0 || walk_index_q == '0;
-  assign data_ready = ended_q || (fill_q != '0 && fill_q >= FILL_W'(take));
-
-  assign slot_valid = walk_active_q && (!draws || data_ready);
+  assign slot_valid = walk_active_q && (!draws_q || data_ready);
   assign emit = slot_valid && slot_ready;
   assign walk_done = emit && walk_index_q == walk_last_index_q;
-  assign release_data = emit && draws && walk_remaining_q <= BITS_W'(walk_info_bits_q);
+  assign release_data = emit && draws_q && takes_rest_q;
   assign walk_free = !walk_active_q || walk_done;
   assign load_walk = walk_free && (pending_valid_q || start_frame);
 
@@ -117,7 +133,14 @@ module hv_enc_gearbox
   end
 
   assign walk_source = pending_valid_q ? pending_q : incoming;
+  assign loaded_info_bits = information_bits(walk_source.code.ksel);
+  assign index_after = walk_index_q + 1'b1;
+  assign remaining_after = draws_q && !takes_rest_q
+      ? walk_remaining_q - BITS_W'(walk_info_bits_q) : '0;
 
+  // The next slot's take and flags are registered with the walk, so that no 19-bit compare lies
+  // between the walk registers and emit. Slot 0 of a frame without information still draws, to
+  // wait for its ignored beat.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
@@ -125,17 +148,25 @@ module hv_enc_gearbox
       walk_last_index_q <= '0;
       walk_remaining_q <= '0;
       walk_info_bits_q <= '0;
+      take_q <= '0;
+      draws_q <= 1'b1;
+      takes_rest_q <= 1'b1;
     end else if (load_walk) begin
       walk_active_q <= 1'b1;
       walk_index_q <= '0;
       walk_last_index_q <= SLOT_INDEX_W'(walk_source.length - 1'b1);
       walk_remaining_q <= walk_source.bits;
-      walk_info_bits_q <= information_bits(walk_source.code.ksel);
+      walk_info_bits_q <= loaded_info_bits;
+      take_q <= take_of(walk_source.bits, loaded_info_bits);
+      draws_q <= 1'b1;
+      takes_rest_q <= walk_source.bits <= BITS_W'(loaded_info_bits);
     end else if (emit) begin
       walk_active_q <= !walk_done;
-      walk_index_q <= walk_index_q + 1'b1;
-      walk_remaining_q <= draws && !release_data
-          ? walk_remaining_q - BITS_W'(walk_info_bits_q) : '0;
+      walk_index_q <= index_after;
+      walk_remaining_q <= remaining_after;
+      take_q <= take_of(remaining_after, walk_info_bits_q);
+      draws_q <= remaining_after != '0 || index_after == '0;
+      takes_rest_q <= remaining_after <= BITS_W'(walk_info_bits_q);
     end
   end
 
@@ -195,7 +226,7 @@ module hv_enc_gearbox
       last_beat_q <= '0;
     end else begin
       packet_state_q <= packet_state_next;
-      beat_index_q <= beat_index + BEAT_INDEX_W'(load_beat);
+      beat_index_q <= load_beat ? beat_index + 1'b1 : beat_index;
       last_beat_q <= last_beat;
     end
   end
@@ -246,64 +277,70 @@ module hv_enc_gearbox
   end
 
   // Accumulator. Bits at and above the fill level are undefined, so an appended beat is merged
-  // under a mask. After an early tlast the fill may fall short of a slot, whose missing bits read
-  // as zero.
+  // under a mask, and an offered beat is merged even when it is not taken. After an early tlast the
+  // fill may fall short of a slot, whose missing bits read as zero. The merge is prepared with and
+  // without the slot's draw, so that emit only chooses between finished words. The fill level is
+  // kept twice, in fill_q for the readiness and the room and in place_q for the shifters, so that
+  // the path from fill_q to in_ready sees few loads.
   logic shift;
-  logic [ACCUMULATOR_W-1:0] shifted;
+  logic [ACCUMULATOR_W-1:0] drawn;
   logic [FILL_W-1:0] fill_after;
-  logic [ACCUMULATOR_W-1:0] keep;
-  logic [ACCUMULATOR_W-1:0] appended;
+  logic [FILL_W-1:0] place_drawn;
+  logic [FILL_W-1:0] place_after;
+  logic [ACCUMULATOR_W-1:0] appended_held;
+  logic [ACCUMULATOR_W-1:0] appended_drawn;
 
-  assign shift = emit && draws;
+  assign shift = emit && draws_q;
 
   always_comb begin
     case (walk_code_q.ksel)
-      KSEL_6:  shifted = accumulator_q >> info_bits_of(KSEL_6);
-      KSEL_12: shifted = accumulator_q >> info_bits_of(KSEL_12);
-      KSEL_18: shifted = accumulator_q >> info_bits_of(KSEL_18);
-      default: shifted = accumulator_q >> info_bits_of(KSEL_24);
+      KSEL_6:  drawn = accumulator_q >> info_bits_of(KSEL_6);
+      KSEL_12: drawn = accumulator_q >> info_bits_of(KSEL_12);
+      KSEL_18: drawn = accumulator_q >> info_bits_of(KSEL_18);
+      default: drawn = accumulator_q >> info_bits_of(KSEL_24);
     endcase
-    if (!shift) begin
-      shifted = accumulator_q;
-    end
   end
 
   assign fill_after = !shift ? fill_q
       : fill_q > FILL_W'(walk_info_bits_q) ? fill_q - FILL_W'(walk_info_bits_q) : '0;
   assign room = fill_after <= FILL_W'(ACCUMULATOR_W - BEAT_W);
 
-  for (genvar bit_index = 0; bit_index < ACCUMULATOR_W; bit_index++) begin : g_keep
-    assign keep[bit_index] = FILL_W'(bit_index) < fill_after;
-  end
-
-  assign appended = (shifted & keep) | (ACCUMULATOR_W'(in_data) << fill_after);
+  assign place_drawn = place_q > FILL_W'(walk_info_bits_q)
+      ? place_q - FILL_W'(walk_info_bits_q) : '0;
+  assign place_after = shift ? place_drawn : place_q;
+  assign appended_held = append(accumulator_q, place_q, in_data);
+  assign appended_drawn = append(drawn, place_drawn, in_data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_q <= '0;
+      fill_q  <= '0;
+      place_q <= '0;
     end else if (release_data) begin
-      fill_q <= '0;
+      fill_q  <= '0;
+      place_q <= '0;
     end else if (load_beat) begin
-      fill_q <= fill_after + FILL_W'(BEAT_W);
+      fill_q  <= fill_after + FILL_W'(BEAT_W);
+      place_q <= place_after + FILL_W'(BEAT_W);
     end else begin
-      fill_q <= fill_after;
+      fill_q  <= fill_after;
+      place_q <= place_after;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_beat) begin
-      accumulator_q <= appended;
-    end else if (shift) begin
-      accumulator_q <= shifted;
+    if (shift) begin
+      accumulator_q <= appended_drawn;
+    end else if (in_valid) begin
+      accumulator_q <= appended_held;
     end
   end
 
-  // Slot information: the bits below both take and the fill level, scattered past the parity
+  // Slot information: the bits below both the take and the fill level, scattered past the parity
   // columns of the frame's K
   logic [INFO_W-1:0] usable;
   logic [MAX_INFO_BITS-1:0] information;
 
-  assign usable = fill_q < FILL_W'(take) ? INFO_W'(fill_q) : take;
+  assign usable = place_q < FILL_W'(take_q) ? INFO_W'(place_q) : take_q;
 
   for (genvar index = 0; index < MAX_INFO_BITS; index++) begin : g_usable
     assign information[index] = accumulator_q[index] && INFO_W'(index) < usable;

@@ -37,8 +37,14 @@ module hv_encoder_checker
     input logic                    owned,
     input logic                    ended,
     input logic [      FILL_W-1:0] fill,
+    input logic [      FILL_W-1:0] place,
     input logic                    start_frame,
     input logic                    draws,
+    input logic [      INFO_W-1:0] take,
+    input logic                    takes_rest,
+    input logic [SLOT_INDEX_W-1:0] walk_index,
+    input logic [      BITS_W-1:0] walk_remaining,
+    input logic [      INFO_W-1:0] walk_info_bits,
     input logic                    release_data,
     input logic                    load_beat,
 
@@ -128,6 +134,10 @@ module hv_encoder_checker
   assert property (32'(fill) <= ACCUMULATOR_W)
   else $error("accumulator fill %0d above its width", fill);
 
+  place_is_fill :
+  assert property (place == fill)
+  else $error("accumulator place %0d differs from the fill %0d", place, fill);
+
   unowned_is_empty :
   assert property (!owned |-> fill == '0 && !ended)
   else $error("accumulator holds bits without an owning frame");
@@ -143,6 +153,12 @@ module hv_encoder_checker
   no_beat_at_release :
   assert property (release_data |-> !load_beat)
   else $error("beat appended in the cycle the accumulator is released");
+
+  take_matches_walk :
+  assert property (take == (walk_remaining < BITS_W'(walk_info_bits) ? INFO_W'(walk_remaining)
+      : walk_info_bits) && draws == (walk_remaining != '0 || walk_index == '0)
+      && takes_rest == (walk_remaining <= BITS_W'(walk_info_bits)))
+  else $error("registered take %0d or its flags disagree with the walk", take);
 
   pending_behind_walk :
   assert property (pending_valid |-> walk_active)
