@@ -538,8 +538,14 @@ module tb_enc;
         end
       end
       default: begin
+        int whole_slots;
         void'(tb_geometry(profile, length, 0, user_bits, capacity));
         shorten = pick_shorten(capacity);
+        // Information of exactly one or two slots ends the walk on a slot boundary
+        whole_slots = int'(info_bits_of(ksel_e'(tb_profile_ksel(profile)))) * (1 + tb_random(2));
+        if (SHORTENING && tb_random(100) < 8 && capacity >= whole_slots) begin
+          shorten = capacity - whole_slots;
+        end
       end
     endcase
     job.descriptor = '0;
