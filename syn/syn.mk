@@ -148,7 +148,17 @@ GATE_PROFILES := $(GATE_BUILD)/profiles.txt
 GATE_TB = +incdir+dv/tb $(TB_SV) $(TB_DPI)
 GATE_RTL = $(MACRO_MODELS) -f $(layout.files) -f $(CHECK_LIST) $(GATE_TB)
 GATE_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) rtl/hv_pkg.sv $(GATE_CELLS) \
-  $(GATE_NETLISTS) $(GATE_TB)
+  $(GATE_TOP_NETLIST) $(SYN_BUILD)/layout/hv_stage/hv_stage.v $(GATE_TB)
+
+# The testbench sets the top's build options, which a netlist has fixed at synthesis, so the top's
+# netlist gets them back as parameters that nothing reads, at the values it was built with.
+GATE_TOP_NETLIST := $(GATE_BUILD)/hv_fec_top.v
+GATE_OPTIONS := ENCODER_EN STATS_EN SHORTENING_EN SOFT_EN
+$(GATE_TOP_NETLIST): $(SYN_BUILD)/layout/$(SYN_TOP)/$(SYN_TOP).v
+	@mkdir -p $(@D)
+	parameters=$$(printf 'parameter bit %s = 1, ' $(GATE_OPTIONS)); \
+	  sed "s/^module $(SYN_TOP)(/module $(SYN_TOP) #($${parameters%, }) (/" $< > $@
+	@grep -q '^module $(SYN_TOP) #(' $@ || { echo "no module $(SYN_TOP) in $<"; rm -f $@; exit 1; }
 
 # Plusargs of each test
 GATE_SEED := 31
@@ -166,7 +176,8 @@ gate-test-rtl gate-xstart-rtl: gate-%-rtl: $(GATE_PROFILES)
 	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-rtl.log)
 	@echo PASS
 
-gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_NETLISTS)
+gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_NETLISTS) \
+  $(GATE_TOP_NETLIST)
 	$(call expect_pass,timeout 3600 $(call netlist_sim_run,$(GATE_NETLIST),tb_top,$(GATE_SEED)) \
 	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-netlist.log)
 	@echo PASS
