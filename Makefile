@@ -103,6 +103,9 @@ VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(
 # The C++ build runs under this make, so that it shares the job slots.
 verilator_binary = $(VERILATOR) --cc --exe --main $(VERILATOR_FLAGS) -j $(JOBS) --Mdir $(3) \
   --top-module $(2) $(1) && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk
+# $(call hier_main,TOP): Verilator options for the main of a model with hierarchical blocks, which
+# writes the coverage before the final processes delete the blocks' models
+hier_main = dv/coverage/hier_main.cpp -CFLAGS -DHV_MODEL=V$(1)
 # $(call verilator_run,DIRECTORY,TOP,SEED[,COVERAGE_FILE])
 verilator_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(or $(4),$(1)/coverage-$(3).dat)

@@ -22,8 +22,8 @@ STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKE
 # Thirteen stages: each is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel
 # when it does both under -j.
-STAGE_VERILATOR_FLAGS := --cc --main --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 \
-  -CFLAGS -I$(CURDIR)/dv/model
+STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 \
+  -CFLAGS -I$(CURDIR)/dv/model $(call hier_main,tb_stage)
 STAGE_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 
 stage.full.directory := $(STAGE_DIR)/verilator

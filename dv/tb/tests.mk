@@ -38,10 +38,8 @@ TB_SIM_ARGS_reset := +frames=1
 # Twelve stages: the stage is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel when
 # it does both under -j.
-# The model counts no coverage: with the stage as a hierarchical block, Verilator 5.052 crashes while
-# it writes the coverage data at the end of every run.
-TB_VERILATOR_FLAGS := --cc --main --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
-  --hierarchical --unroll-count 4 -CFLAGS -O1
+TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
+  --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
 TB_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 TB_PROFILE_DIR := dv/tests/cases/profiles
 
