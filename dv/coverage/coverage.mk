@@ -3,6 +3,7 @@
 COVERAGE_DATA := $(BUILD)/coverage
 COVERAGE_OUTPUT := $(BUILD)/coverage-report
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_NO_POINTS := dv/coverage/no_points.txt
 COVERAGE_TARGET := 90
 CI_TARGETS += coverage
 COVERAGE_MERGE ?= verilator_coverage
@@ -11,9 +12,9 @@ REQUIRED_TOOLS += $(COVERAGE_MERGE)
 # Shipped RTL: everything under rtl/ but the checkers and the macro simulation models
 COVERAGE_RTL := $(filter-out rtl/check/% rtl/prim/macro/%,$(sort $(shell find rtl -name '*.sv')))
 
-# Tests that write no Verilator data: the C++ model, the profile builder, the simulator runs, and the
-# top-level runs, whose hierarchical model Verilator cannot write coverage for
-COVERAGE_NO_DATA := model profiles tb_%
+# Tests that write no Verilator data: the C++ model, the profile builder, the simulator runs and the
+# top-level runs of the full-size model (TB_COVERAGE_BUILDS)
+COVERAGE_NO_DATA = model profiles tb_sim_% $(TB_NO_COVERAGE)
 
 # The top-level runs count the test plan's cover points themselves and print them in their logs.
 # The record-queue point is printed only when a stage reaches it.
@@ -26,5 +27,6 @@ COVERAGE_TESTS = $(sort $(filter-out $(COVERAGE_NO_DATA),$(TESTS)))
 coverage:
 	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DATA) --output $(COVERAGE_OUTPUT) \
 	  --tests "$(COVERAGE_TESTS)" --rtl "$(COVERAGE_RTL)" --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --no-points $(COVERAGE_NO_POINTS) \
 	  --target $(COVERAGE_TARGET) --merge $(COVERAGE_MERGE) --cover-logs "$(COVERAGE_LOGS)" \
 	  --cover-expected "$(COVERAGE_EXPECTED)"

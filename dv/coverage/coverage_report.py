@@ -13,6 +13,8 @@ HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER = re.compile(r"^cover (\S+) (\d+)$")
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\t+(\S.*)$")
+NO_POINTS = re.compile(r"^(\S+)\t+(\S.*)$")
+PROCEDURE = re.compile(r"\b(always|always_comb|always_ff|always_latch|initial|final)\b")
 LINE_KINDS = {"block", "case", "if", "else", "elsif"}
 BRANCH_KINDS = {"if", "else", "cond_then", "cond_else", "case"}
 
@@ -67,6 +69,32 @@ def read_exclusions(path, problems):
     return entries
 
 
+def read_no_points(path, problems):
+    entries = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            match = NO_POINTS.match(text)
+            if not match:
+                problems.append(f"{path}:{number}: not 'file<tab>reason': {text}")
+                continue
+            entries[os.path.normpath(match.group(1))] = f"{path}:{number}"
+    return entries
+
+
+def procedures(path):
+    with open(path, encoding="latin-1") as handle:
+        text = handle.read()
+    text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group(0).count("\n"), text, flags=re.S)
+    found = []
+    for number, line in enumerate(text.split("\n"), 1):
+        if PROCEDURE.search(line.split("//", 1)[0]):
+            found.append(number)
+    return found
+
+
 def excluded(entries, path, line):
     for entry in entries:
         if entry["file"] == path and entry["first"] <= line <= entry["last"]:
@@ -82,6 +110,7 @@ def main():
     parser.add_argument("--tests", required=True, help="tests that must have written data")
     parser.add_argument("--rtl", required=True, help="shipped RTL files")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--no-points", required=True, help="shipped files that have no points")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--merge", default="verilator_coverage")
     parser.add_argument("--cover-logs", default="", help="logs of the runs that report cover points")
@@ -129,6 +158,8 @@ def main():
 
     # Points of the shipped RTL and of the testbench cover points
     exclusions = read_exclusions(args.exclusions, problems)
+    no_points = read_no_points(args.no_points, problems)
+    with_points = set()
     line_hits = {}
     branch_hits = {}
     line_excluded = set()
@@ -180,6 +211,7 @@ def main():
                 continue
             if path not in shipped:
                 continue
+            with_points.add(path)
             if kind == "line":
                 lines = span_lines(fields)
                 if lines is None or fields.get("o") not in LINE_KINDS:
@@ -209,6 +241,22 @@ def main():
         elif entry["used"] == 0:
             problems.append(f"{entry['where']}: exclusion matches no point")
 
+    # Every file without points is listed, and no listed file has points or a procedural block
+    for path in shipped:
+        where = no_points.get(path)
+        if where is None:
+            if path not in with_points:
+                problems.append(f"{path} has no points and is not listed in {args.no_points}")
+            continue
+        if path in with_points:
+            problems.append(f"{where}: {path} has points")
+        blocks = procedures(path)
+        if blocks:
+            problems.append(f"{where}: {path} has procedural blocks (line {blocks[0]})")
+    for path, where in sorted(no_points.items()):
+        if path not in shipped:
+            problems.append(f"{where}: {path} is not shipped RTL")
+
     # Per-file figures, lowest first
     per_file = {path: [0, 0, 0, 0] for path in shipped}
     for (path, _), count in line_hits.items():
@@ -222,7 +270,7 @@ def main():
     for path in order:
         lines, lines_hit, branches, branches_hit = per_file[path]
         if lines == 0 and branches == 0:
-            print(f"{path:34} {'no points':>13}")
+            print(f"{path:34} {'no points':>13}{' (listed)' if path in no_points else ''}")
             continue
         print(f"{path:34} {lines_hit:5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
               f" {branches_hit:5}/{branches:<5} {percent(branches_hit, branches):5.1f}%")

@@ -40,6 +40,10 @@ TB_SIM_ARGS_reset := +frames=1
 # it does both under -j.
 TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
   --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
+# Only the layout-size models count coverage. It doubles the full-size build, and the full-size runs
+# hit no line that both the layout-size runs and the unit tests miss.
+TB_COVERAGE_BUILDS := layout options_off
+tb_coverage = $(if $(filter $(1),$(TB_COVERAGE_BUILDS)),$(VERILATOR_COVERAGE))
 TB_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 TB_PROFILE_DIR := dv/tests/cases/profiles
 
@@ -48,8 +52,8 @@ define tb_build
 $(TB_DIR)/$(1)/Vtb_top: $(TEST_DEPENDS) dv/tb/tests.mk
 	@mkdir -p $(TB_DIR)/$(1)
 	@echo "verilating tb_top of the $(1) build"
-	@{ $(VERILATOR) $(TB_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(TB_DIR)/$(1) --top-module tb_top \
-	    $(tb.$(1).params) dv/tb/tb_top.vlt $(call tb_sources,$(1)) $(TB_DPI) && \
+	@{ $(VERILATOR) $(TB_VERILATOR_FLAGS) $(call tb_coverage,$(1)) -j $(JOBS) --Mdir $(TB_DIR)/$(1) \
+	    --top-module tb_top $(tb.$(1).params) dv/tb/tb_top.vlt $(call tb_sources,$(1)) $(TB_DPI) && \
 	  $$(MAKE) --no-print-directory -C $(TB_DIR)/$(1) -f Vtb_top_hier.mk hier_build $(TB_OPT); } \
 	  > $(TB_DIR)/$(1)-build.log 2>&1 || { tail -n 40 $(TB_DIR)/$(1)-build.log; exit 1; }
 
@@ -62,6 +66,7 @@ endef
 # $(call tb_verilator_test,BUILD,TEST,SEED)
 define tb_verilator_test
 TESTS += $(tb.$(1).prefix)$(2)
+TB_NO_COVERAGE += $(if $(call tb_coverage,$(1)),,$(tb.$(1).prefix)$(2))
 .PHONY: test-$(tb.$(1).prefix)$(2)
 $(call test_status,$(tb.$(1).prefix)$(2)): $(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt
 $(call test_run,$(tb.$(1).prefix)$(2),$(3),$(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt,timeout \

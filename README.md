@@ -63,12 +63,12 @@ Coverage starts once the tests have ended, because it reads their data.
 
 `make test` runs each test as its own make target under `-j`, with its log in
 `build/test/<name>.log`, and ends with `test: N passed, M failed`. A
-simulation model is built once and serves every run of it. Every Verilator
-model of a unit counts line, branch and user coverage, and each run writes its
-data to `build/coverage/<test>-<run>.dat`. The top-level testbench counts no
-line coverage, because Verilator 5.052 crashes while it writes the coverage of
-a model with hierarchical blocks (see `dv/known_issues.txt`). Its runs count
-the test plan's cover points themselves and print them in their logs. Known
+simulation model is built once and serves every run of it. The Verilator
+models of the units and the top-level models of the layout and options-off
+builds count line, branch and user coverage, and each run writes its data to
+`build/coverage/<test>-<run>.dat`. `dv/coverage/README.rst` explains why the
+full-size top-level model counts none. The top-level runs also count the test
+plan's cover points themselves and print them in their logs. Known
 failing tests are listed in `dv/known_issues.txt` with their reasons and do
 not fail the suite. A single
 test runs with `make test-<name>`, for example `make test-tb_loopback`.
@@ -77,7 +77,10 @@ The top-level testbench runs the full build, the layout build and the
 options-off build against the reference model, the last one at the layout
 size, and `dv/tb/README.rst` lists the tests of each. It has one Verilator
 model per shipped build, in `build/tb/<build>`, in which `hv_stage` is
-verilated once as a hierarchical block and instantiated twelve times. Its runs are listed as `test:seed` in
+verilated once as a hierarchical block and instantiated twelve times. A model
+with hierarchical blocks has its own main, `dv/coverage/hier_main.cpp`, which
+saves the coverage before the final processes delete the blocks' counters. The
+top-level runs are listed as `test:seed` in
 `TB_RUNS` (full build), `TB_RUNS_layout` and `TB_RUNS_options_off` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
 and of every conditional operator as branches.
