@@ -315,7 +315,7 @@ can therefore run ahead of the other, by at most 16 beats. The decoder does not
 advance while either FIFO holds more than 14 beats, so while one stream is held
 and the decoder has LLR slots to work on, the other stream goes on delivering
 until it leads by 15 or 16 beats. A sink that needs beat i + d of one stream
-before it takes beat i of the other works for d up to 15. A stall on either
+before it takes beat i of the other works for d up to 14. A stall on either
 stream stalls the decoder exactly like a ``dec_out`` stall. An integrator who
 does not use ``soft_out`` ties ``soft_out_tready`` high.
 
