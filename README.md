@@ -106,29 +106,34 @@ slow corner and 3.125 ns.
 | figure | result | target |
 |---|---|---|
 | input utilization, back-to-back 256-slot frames, random profiles, output ready (requirement: at least 98%) | 99.81% to 99.93% (scheduler and ingress) | `make test-sched` |
-| decoder latency, LLR stream continuous within frames, output ready | 976 cycles on every frame checked, equal to the formula | `make test-tb_latency` |
+| input utilization with `soft_out` taken only after `dec_out` through a delay line of 1, 4 and 12 cycles, back-to-back 256-slot frames, random profiles (requirement: at least 98%) | 100.00% at each delay, full and layout builds | `make test-tb_soft_delay`, `make test-tb_layout_soft_delay` |
+| lead of one decoder output over the other while the other is held (specification: at most 16 beats, and at least 15 before the decoder stops) | 16 beats in the full build and 15 in the layout build, each way | `make test-tb_soft_hold`, `make test-tb_layout_soft_hold` |
+| decoder latency, LLR stream continuous within frames, both outputs ready | 976 cycles on every frame checked, equal to the formula | `make test-tb_latency` |
 | encoder throughput | one slot per cycle, back to back | `make test-enc` |
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
-| `hv_stage` at full size | 676,420 cells, 104,346 um2, slack +255 ps | `make synth` |
-| top at full size, stages apart | 260,190 cells, 44,964 um2, slack +281 ps (least inside it +194 ps in the encoder, ideal clock before buffering) | `make synth` |
-| `hv_encoder` at full size | 91,080 cells, slack +183 ps | `make synth-hv_encoder` |
+| `hv_stage` at full size | 676,139 cells, 104,338 um2, slack +280 ps | `make synth` |
+| top at full size, stages apart | 315,621 cells, 52,848 um2, slack +269 ps (least inside it +784 ps in the encoder, ideal clock before buffering) | `make synth` |
+| `hv_egress` at full size, with the soft output | 56,133 cells, 8,236 um2, slack +463 ps | `make synth-hv_egress` |
+| `hv_syndrome` at full size, with the soft output | 75,465 cells, 10,353 um2, slack +818 ps | `make synth-hv_syndrome` |
+| `hv_encoder` at full size | 91,761 cells, slack +305 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL | `make pnr` |
-| formal proofs | 18 of 18 pass (16 unbounded, 2 bounded), 228 s on two cores | `make formal` |
-| top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame as the model predicts | `make gate-test-netlist` |
-| start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset | `make gate-xstart-netlist` |
-| mutants, 30 one-line faults | 28 killed, 2 waived as equivalent, none surviving, 290 s on two cores | `make mutants` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.60% of lines (749 of 752) and 99.61% of branches (510 of 512) from the unit tests, 16 exclusions; 77 of 77 cover points hit in the top-level runs | `make coverage` |
-| lint, elab and test on eight cores, clean clone (aim: 10 minutes) | 538 s, 37 tests passed | `make -j8 lint elab test` |
-| CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 668 s: lint 429 s, test 647 s, formal 229 s and mutants 248 s, side by side, every piece passed | `bash .ci/run` |
-| CI on two cores, clean clone, empty HOME (aim: 75 minutes) | 2,133 s: lint 585 s, test 1,988 s, formal 228 s and mutants 290 s, side by side; coverage failed in that run on a stale exclusion and one cover point, both mended before the eight-core run | `taskset -c 0,1 bash .ci/run` |
+| soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; `hv_egress`, `hv_syndrome` and `hv_encoder` laid out again with the soft output and the retimed encoder gearbox (WC setup +1,561.4, +1,843.8 and +1,281.4 ps) | `make pnr` |
+| formal proofs | 23 of 23 pass (20 unbounded, 2 bounded, 1 cover run) | `make formal` |
+| top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
+| start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them | `make gate-xstart-netlist` |
+| mutants, 39 one-line faults | 37 killed, 2 waived as equivalent, none surviving | `make mutants` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.62% of lines (787 of 790) and 99.63% of branches (532 of 534) from the unit tests and the top-level runs of the layout and options-off builds, 16 exclusions; 88 of 88 cover points hit in the top-level runs | `make coverage` |
+| lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | lint 501 s, elab 6 s and test 755 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
+| CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 774 s: lint 501 s, test 755 s, formal 371 s, mutants 337 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
+| CI on two cores, clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 2,365 s: lint 530 s, test 2,236 s, formal 264 s, mutants 283 s and coverage 1 s, side by side, every piece passed, 46 tests | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
 `syn/`, because even the reduced twelve-stage block is far past the size of one
 layout run. The full size goes through `make synth` only.
 
-## Release 1.0
+## Releases
 
 Release 1.0 contains the encoder, the twelve-stage decoder with every unit of
 the architecture, the APB4 register file with its two table banks and
@@ -136,10 +141,24 @@ statistics counters, the three build options and the layout build, and the
 register header in `sw/`. It also contains the verification behind the results
 above: the C++ reference model, the unit testbenches, the top-level testbench
 on the full, layout and options-off builds, the formal proofs, the mutant table
-and the coverage target. The results table was filled from the targets it
-names, run on the RTL of this release, except the model accuracy (the C++ model
-has not changed) and the full-size synthesis of units whose logic has not
-changed since their last run, which `syn/README.rst` lists.
+and the coverage target.
+
+The soft output followed as a fourth build option, with its port, the SHIFT
+field of the profile table, BUILD bit 23, the two output FIFOs of the egress,
+the reliabilities of the syndrome unit, the model's soft values, four new
+top-level tests on the full and layout builds and one on the options-off
+build, eleven cover points, the two-stream egress proofs and nine mutants. With
+it, the encoder gearbox's slot walk was retimed, because its path inside the
+top had lost its margin (-165 ps with an ideal clock), and the top-level models
+of the layout and options-off builds now count line and branch coverage.
+
+The results table was filled from the targets it names, run on the RTL with
+the soft output, except the model accuracy (the decoder arithmetic of the C++
+model has not changed), the full-size synthesis of `hv_cn_array` and
+`hv_shift_net`, whose logic has not changed, and the layouts of `hv_stage`,
+`hv_regs`, `hv_frame_sched`, `hv_llr_ingress` and `hv_cn_array`, which are
+from release 1.0. Of these, `hv_regs` gained the SHIFT field and the others
+hold frame records that are 3 bits wider, and each was synthesized again.
 
 Known issues, none of which corrupts data or hangs the block (details in
 `dv/known_issues.txt`):
@@ -147,10 +166,16 @@ Known issues, none of which corrupts data or hangs the block (details in
 - The layout-build K = 24 test profile keeps 4-cycles, because no 4-cycle-free
   table with δ = 2 and M ≤ 32 was found. It affects that profile's error rate
   only, and it decodes as the model predicts.
-- The top-level testbench counts no line or branch coverage, because Verilator
-  5.052 crashes while it writes the coverage of a model with hierarchical
-  blocks. Line and branch figures come from the unit tests, and the cover
-  points from the top-level runs.
+- `hv_fec_top.sv`, `hv_stage_chain.sv`, the packages and the interfaces have
+  no line or branch points, because Verilator counts none for instances and
+  continuous assignments, which is all they hold. They are listed in
+  `dv/coverage/no_points.txt`, and the option tie-offs of the top are checked
+  at the ports by the options-off runs instead.
+- The delayed soft sink of `tb_soft_delay` never lets `soft_out` fall far
+  enough behind to reach the credit limit (13 beats at most). The stop on the
+  credit is reached by `tb_soft_hold` and `tb_soft_backpressure`.
+- The retimed encoder gearbox merges every offered beat into its accumulator,
+  taken or not, which costs switching power but no function.
 - Two review notes: some helper functions are still defined in more than one
   unit, and the old encoder RTL was not proved equal to the encoder with the
   shared descriptor queue (its old and new netlists were).
@@ -161,3 +186,6 @@ Not run:
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
   with timing. `make gate` simulates the synthesized layout-build netlist.
+- Line and branch coverage of the full-size top-level model, which would double
+  its build. A full-size coverage build run by hand hit the same points as the
+  layout and options-off builds.
