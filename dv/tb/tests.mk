@@ -42,7 +42,7 @@ TB_SIM_ARGS_reset := +frames=1
 TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
   --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
 # Only the layout-size models count coverage. It doubles the full-size build, and the full-size runs
-# hit no line that both the layout-size runs and the unit tests miss. They count lines and branches
+# hit the same lines and branches as the layout-size runs. They count lines and branches
 # only, because the testbench counts the test plan's cover points itself, and the cover statements
 # of the formal checkers are reached by the proofs' cover runs rather than in simulation.
 TB_COVERAGE_BUILDS := layout options_off
