@@ -29,8 +29,9 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON = 0.2
 
-# The ingress's five register files stand in two columns, three high, at the sides of the core
-ifeq ($(DESIGN_NAME),hv_llr_ingress)
+# The register files of the ingress (five) and of the register file (four) stand in two columns at
+# the sides of the core
+ifneq ($(filter $(DESIGN_NAME),hv_llr_ingress hv_regs),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
 export CORE_ASPECT_RATIO = 1.6
 endif
