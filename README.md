@@ -118,7 +118,7 @@ slow corner and 3.125 ns.
 | `hv_encoder` at full size | 91,761 cells, slack +305 ps | `make synth-hv_encoder` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +481.7 ps in `hv_regs`, least hold +8.8 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; `hv_egress`, `hv_syndrome` and `hv_encoder` laid out again with the soft output and the retimed encoder gearbox (WC setup +1,561.4, +1,843.8 and +1,281.4 ps) | `make pnr` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +558.4 ps in `hv_regs`, least hold +8.0 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; every unit but `hv_cn_array` laid out again with the soft output and the retimed encoder gearbox (`hv_egress` WC setup +1,561.4 ps, `hv_syndrome` +1,843.8 ps) | `make pnr` |
 | formal proofs | 23 of 23 pass (20 unbounded, 2 bounded, 1 cover run) | `make formal` |
 | top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them | `make gate-xstart-netlist` |
@@ -154,11 +154,11 @@ of the layout and options-off builds now count line and branch coverage.
 
 The results table was filled from the targets it names, run on the RTL with
 the soft output, except the model accuracy (the decoder arithmetic of the C++
-model has not changed), the full-size synthesis of `hv_cn_array` and
-`hv_shift_net`, whose logic has not changed, and the layouts of `hv_stage`,
-`hv_regs`, `hv_frame_sched`, `hv_llr_ingress` and `hv_cn_array`, which are
-from release 1.0. Of these, `hv_regs` gained the SHIFT field and the others
-hold frame records that are 3 bits wider, and each was synthesized again.
+model has not changed), and the full-size synthesis of `hv_cn_array` and
+`hv_shift_net` and the layout of `hv_cn_array`, which are from release 1.0 and
+whose logic has not changed. The register file's register-file macros now
+stand in columns at the core's sides, as the ingress's do, because its layout
+with the SHIFT fields had touching nets where the placer left them.
 
 Known issues, none of which corrupts data or hangs the block (details in
 `dv/known_issues.txt`):
