@@ -50,38 +50,33 @@ def relative(path, root):
     return os.path.normpath(path)
 
 
-def read_exclusions(path, problems):
-    entries = []
+def read_listing(path, pattern, form, problems):
+    """Yields each entry of a listing file that matches pattern, with its place in the file."""
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             text = raw.rstrip("\n")
             if not text.strip() or text.startswith("#"):
                 continue
-            match = EXCLUSION.match(text)
+            match = pattern.match(text)
             if not match:
-                problems.append(f"{path}:{number}: not 'file:line[-line]<tab>reason': {text}")
+                problems.append(f"{path}:{number}: not '{form}': {text}")
                 continue
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            entries.append({"file": os.path.normpath(match.group(1)), "first": first,
-                            "last": last, "reason": match.group(4), "used": 0,
-                            "where": f"{path}:{number}"})
+            yield match, f"{path}:{number}"
+
+
+def read_exclusions(path, problems):
+    entries = []
+    for match, where in read_listing(path, EXCLUSION, "file:line[-line]<tab>reason", problems):
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        entries.append({"file": os.path.normpath(match.group(1)), "first": first,
+                        "last": last, "reason": match.group(4), "used": 0, "where": where})
     return entries
 
 
 def read_no_points(path, problems):
-    entries = {}
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            text = raw.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            match = NO_POINTS.match(text)
-            if not match:
-                problems.append(f"{path}:{number}: not 'file<tab>reason': {text}")
-                continue
-            entries[os.path.normpath(match.group(1))] = f"{path}:{number}"
-    return entries
+    return {os.path.normpath(match.group(1)): where
+            for match, where in read_listing(path, NO_POINTS, "file<tab>reason", problems)}
 
 
 def procedures(path):
