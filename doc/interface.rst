@@ -22,17 +22,23 @@ Code format
 A slot holds Z symbols (Z = 144) in G lane groups of 24 lanes (G = 6). A
 profile has check degree K in {6, 12, 18, 24}. Its slot is split into K
 columns of delta = Z/K lanes, so column k is symbols k*delta to
-k*delta + delta - 1 and every lane group holds K/G whole columns. Every column
-has one edge into each of the three check rows j = 0, 1, 2, so variables have
-degree 3 and checks have degree K.
+k*delta + delta - 1 and every lane group holds K/G whole columns. There are
+three check rows j = 0, 1, 2, and entry (j, k) of the code joins column k to
+check row j.
 
-Entry (j, k) of the code is a delta x delta circulant permutation with rotation
-r(j, k) in [0, delta), delayed by e(j, k) slots. Note that every column has its
-own three delays. Lane d of check row j at slot t is satisfied when
+An entry is either present or absent. A present entry (j, k) is a
+delta x delta circulant permutation with rotation r(j, k) in [0, delta),
+delayed by e(j, k) slots. An absent entry has no edge, so column k has no
+edge in check row j. A regular profile has every entry present, which gives
+variables of degree 3 and checks of degree K. An irregular profile leaves some
+entries out, so a column has degree 2 or 3 and each check row has its own
+degree, from 2 up to K. The rate is 1 - 3/K either way. Note that every
+column has its own three delays, and that an absent entry still has a delay.
+Lane d of check row j at slot t is satisfied when
 
 .. code-block:: text
 
-   XOR over k = 0 .. K-1 of  v[t - e(j,k)][k][(d + r(j,k)) mod delta]  = 0
+   XOR over present (j, k) of  v[t - e(j,k)][k][(d + r(j,k)) mod delta]  = 0
 
 where v[t][k][l] is symbol k*delta + l of slot t, and v[t] is all zero for
 every slot before the frame's first (t < 0).
@@ -64,7 +70,9 @@ Profiles and rules
 
 A profile is one code. Its table entry holds K, a modulus M, a min-sum offset,
 the shift SHIFT of its soft output, 3K mother delays e_M(j, k) of 8 bits and
-3K rotations. The delay in use is
+3K rotation fields of 5 bits. A rotation field holds r(j, k) of a present
+entry, or 31 (all ones) for an absent entry. Because delta is at most 24, the
+marker is never a rotation. The delay in use is
 e(j, k) = e_M(j, k) mod M, and the memory of the profile is m_s = M - 1. The
 block reduces the mother delays when a table bank is committed.
 
@@ -76,18 +84,25 @@ fails is reported.
 number  rule       statement
 ======  =========  ==============================================================
 1       supported  K is supported by the build, 2 <= M <= MAX_MEMORY + 1,
-                   SHIFT <= 4, and r(j, k) < delta for every j < 3 and k < K
+                   SHIFT <= 4, and every rotation field (j < 3, k < K) is below
+                   delta or is the absent marker 31
 2       parity     for i = 0, 1, 2, e(i, p_i) = 0, and e(j, p_i) != 0 for j != i
 3       spacing    in every column k < K, every nonzero delay is at least 12, and
                    two nonzero delays of the column differ by at least 12
 4       banking    in every column k < K, the three delays fall in different
                    residue classes mod 4, and a delay in class 0 must be 0
+5       present    for i = 0, 1, 2, the parity entry (i, p_i) is present
+6       column     every column k < K has at least two present entries
+7       row        every check row j has at least two present columns k < K
 ======  =========  ==============================================================
 
-Entries with k >= K are ignored. The rules make the decoder's window banks do
-one read and one write per advance, give the read-to-write-back loop of a
-stage its eight advances, and let the encoder compute each parity column from
-known symbols.
+Entries with k >= K are ignored. Rules 2 to 4 apply to the delays of every
+entry, present or absent, so an irregular profile has exactly the window
+accesses of a regular one. The rules make the decoder's window banks do one
+read and one write per advance, give the read-to-write-back loop of a stage
+its eight advances, and let the encoder compute each parity column from known
+symbols. For example, at K = 18 a rotation field of 8 to 30 fails rule 1,
+while 31 passes it and makes the entry absent.
 
 Frames and termination
 ----------------------
@@ -118,7 +133,7 @@ every forced position, and then setting each parity column from its own row:
 .. code-block:: text
 
    v[t][p_i][(d + r(i,p_i)) mod delta] =
-       XOR over k != p_i of v[t - e(i,k)][k][(d + r(i,k)) mod delta]
+       XOR over present (i, k), k != p_i, of v[t - e(i,k)][k][(d + r(i,k)) mod delta]
 
 for i = 0, 1, 2 and every lane d. Because e(i, p_i) = 0 and the other two
 delays of every parity column are nonzero, the right side contains only
@@ -145,8 +160,11 @@ slots x = 0, 1, .., N - 1 in this order, and processes all check rows j and
 lanes d of one check slot at the same time (their variables are distinct). For
 check (j, x, d) and each column k:
 
-* The edge's variable is symbol s = k*delta + l of slot y = x - e(j, k), with
-  l = (d + r(j, k)) mod delta.
+* If entry (j, k) is absent, the edge is treated exactly like an edge outside
+  the frame. Its v2c message is sign 0, magnitude 31, and nothing is written
+  back.
+* Otherwise the edge's variable is symbol s = k*delta + l of slot
+  y = x - e(j, k), with l = (d + r(j, k)) mod delta.
 * If y < 0 the edge is outside the frame. Its v2c message is sign 0,
   magnitude 31, and nothing is written back.
 * Otherwise let c_old be the stage's old check-to-variable value for this
@@ -166,7 +184,7 @@ value of edge k is the message with sign parity XOR sign_k and magnitude
 max(m - offset, 0), where m is min2 at k = position and min1 elsewhere, and
 offset is the profile's min-sum offset.
 
-For every edge inside the frame the posterior is then updated as
+For every present edge inside the frame the posterior is then updated as
 P[y][s] = sat(D + c_new, 127), except that a forced position stays at 127.
 
 The old check-to-variable value c_old of stage 0 is zero for every edge. For
@@ -187,8 +205,8 @@ decision of 1 and q = 0. For example, with SHIFT = 2 the posteriors -127, -9,
 -3, 0, 5 and 40 give q = -7, -2, 0, 0, 1 and 7.
 
 Syndrome. The syndrome weight of a frame is the number of checks (j, x, d)
-with x in 0 .. N-1 whose XOR over the hard decisions (with symbols before slot
-0 taken as zero) is 1. A frame with a nonzero weight is uncorrectable. Its
+with x in 0 .. N-1 whose XOR over the hard decisions of their present entries
+(with symbols before slot 0 taken as zero) is 1. A frame with a nonzero weight is uncorrectable. Its
 decoded bits are still delivered.
 
 Corrected counts. The channel hard decision of a symbol is 1 when its
@@ -380,7 +398,8 @@ offset   name             type  reset       fields
 0x004    BUILD            RO    see below   [7:0] Z, [15:8] MAX_MEMORY, [19:16] stages,
                                             [20] encoder, [21] statistics, [22] shortening,
                                             [23] soft output,
-                                            [27:24] supported K (bit 0 K=6 .. bit 3 K=24)
+                                            [27:24] supported K (bit 0 K=6 .. bit 3 K=24),
+                                            [28] absent entries
 0x008    CTRL             RW    0x0         [0] COMMIT (write 1 requests a commit, reads as
                                             pending), [1] CLEAR_COUNTERS (write 1 clears every
                                             counter, reads 0)
@@ -404,9 +423,10 @@ offset   name             type  reset       fields
 0xC00    TABLE_BANK1      RW                8 profiles of 32 words, profile p at 0xC00 + 0x80*p
 =======  ===============  ====  ==========  =================================================
 
-BUILD reads 0x0FFC3F90 in the full build with every option (Z = 144,
-MAX_MEMORY = 63, twelve stages) and 0x0BFC1F30 in the layout build. With every
-option left out it reads 0x0F0C3F90, or 0x0B0C1F30 at the layout size. Counters
+BUILD reads 0x1FFC3F90 in the full build with every option (Z = 144,
+MAX_MEMORY = 63, twelve stages) and 0x1BFC1F30 in the layout build. With every
+option left out it reads 0x1F0C3F90, or 0x1B0C1F30 at the layout size. Bit 28
+is set in every build and tells software that the table takes absent entries. Counters
 are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
 CLEAR_COUNTERS is not counted.
 
@@ -444,7 +464,7 @@ word        field     bits
                       [22:20] SHIFT of the soft output
 1 .. 18     DELAY     byte 4 + (24j + k) of the profile holds e_M(j, k)
 19 .. 30    ROTATION  entry i = 24j + k in word 19 + floor(i/6), bits
-                      5(i mod 6) + 4 .. 5(i mod 6)
+                      5(i mod 6) + 4 .. 5(i mod 6), 31 for an absent entry
 31          -         unused
 ==========  ========  ==========================================================
 
