@@ -14,23 +14,12 @@ module hv_check_expand (
 );
   import hv_pkg::*;
 
-  localparam int unsigned KSELS = 4;
 
   function automatic logic [MAG_W-1:0] reduce(logic [MAG_W-1:0] magnitude,
                                               logic [OFFSET_W-1:0] amount);
     logic [MAG_W:0] difference;
     difference = {1'b0, magnitude} - (MAG_W + 1)'(amount);
     return difference[MAG_W] ? '0 : difference[MAG_W-1:0];
-  endfunction
-
-  function automatic int unsigned symbol_check(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol % delta_of(kind);
-  endfunction
-
-  function automatic int unsigned symbol_column(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol / delta_of(kind);
   endfunction
 
   logic [GROUP_LANES-1:0][MAG_W-1:0] low;
@@ -53,8 +42,8 @@ module hv_check_expand (
     logic [KSELS-1:0] parity;
 
     for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
-      localparam int unsigned Check = symbol_check(symbol, ksel_e'(kind));
-      localparam int unsigned Column = symbol_column(symbol, ksel_e'(kind));
+      localparam int unsigned Check = check_of(symbol, ksel_e'(kind));
+      localparam int unsigned Column = column_of(symbol, ksel_e'(kind));
 
       assign magnitude[kind] = at_minimum[Check][Column] ? high[Check] : low[Check];
       assign parity[kind] = summary[Check].parity;

@@ -19,7 +19,6 @@ module hv_cn_array (
 );
   import hv_pkg::*;
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned UNIT_EDGES = 6;
   localparam int unsigned TRIPLES = UNIT_EDGES / 3;
   localparam int unsigned UNIT_LEAVES = UNIT_EDGES / LANE_GROUPS;
@@ -35,11 +34,6 @@ module hv_cn_array (
   // Unit member m is lane group m mod G of leaf u + (m / G) * UNITS
   function automatic int unsigned member_symbol(int unsigned unit, int unsigned member);
     return (member % LANE_GROUPS) * GROUP_LANES + (member / LANE_GROUPS) * UNITS + unit;
-  endfunction
-
-  function automatic int unsigned symbol_column(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol / delta_of(kind);
   endfunction
 
   // Unit in merge way m of check d, UNITS when the way is empty
@@ -137,7 +131,7 @@ module hv_cn_array (
       logic [KSELS-1:0][COLUMN_W-1:0] member_column;
 
       for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
-        assign member_column[kind] = COLUMN_W'(symbol_column(Symbol, ksel_e'(kind)));
+        assign member_column[kind] = COLUMN_W'(column_of(Symbol, ksel_e'(kind)));
       end
 
       assign magnitude[member] = v2c[Symbol][MAG_W-1:0];

@@ -71,7 +71,6 @@ module hv_commit
   localparam int unsigned STEPS_PER_STAGE = MOTHER_DELAY_W / REDUCE_STAGES;
   localparam int unsigned MIN_MODULUS = 2;
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned DELTA_W = ROT_W + 1;
 
   typedef logic [MOTHER_DELAY_W-1:0] mother_delay_t;

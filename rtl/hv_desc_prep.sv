@@ -47,38 +47,6 @@ module hv_desc_prep
     PREP_PUSH
   } prep_state_e;
 
-  // Code format of each K
-  function automatic bit is_information(int unsigned symbol, ksel_e ksel);
-    int unsigned column;
-    if (!ksel_supported(ksel)) begin
-      return 1'b0;
-    end
-    column = symbol / delta_of(ksel);
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (column == parity_column(ksel, row)) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic int unsigned information_index(int unsigned symbol, ksel_e ksel);
-    int unsigned index = 0;
-    for (int unsigned earlier = 0; earlier < symbol; earlier++) begin
-      index += int'(is_information(earlier, ksel));
-    end
-    return index;
-  endfunction
-
-  function automatic logic [INFO_W-1:0] information_bits(ksel_e ksel);
-    case (ksel)
-      KSEL_6:  information_bits = INFO_W'(info_bits_of(KSEL_6));
-      KSEL_12: information_bits = INFO_W'(info_bits_of(KSEL_12));
-      KSEL_18: information_bits = INFO_W'(info_bits_of(KSEL_18));
-      default: information_bits = INFO_W'(info_bits_of(KSEL_24));
-    endcase
-  endfunction
-
   // Registers
   prep_state_e state_q;
   descriptor_t descriptor_q;
@@ -229,8 +197,9 @@ module hv_desc_prep
 
   for (genvar ksel = 0; ksel < KSEL_COUNT; ksel++) begin : g_ksel
     for (genvar symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin : g_symbol
-      localparam bit INFORMATION = is_information(symbol, ksel_e'(ksel));
-      localparam int unsigned INDEX = INFORMATION ? information_index(symbol, ksel_e'(ksel)) : 0;
+      localparam int Index = info_index(symbol, ksel_e'(ksel));
+      localparam bit INFORMATION = Index >= 0;
+      localparam int unsigned INDEX = INFORMATION ? Index : 0;
 
       assign information_of[ksel][symbol] = INFORMATION;
       assign boundary_of[ksel][symbol] = INFORMATION && at_or_above[INDEX];

@@ -28,7 +28,6 @@ module hv_egress
            hv_event_if.source                    events
 );
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned FILL_W = $clog2(BEAT_W + MAX_INFO_BITS + 1);
   localparam int unsigned GEAR_W = BEAT_W + MAX_INFO_BITS;
   localparam int unsigned FINE_SHIFT_W = 4;
@@ -46,12 +45,6 @@ module hv_egress
   localparam int unsigned OUTPUT_DEPTH = 16;
   localparam int unsigned CREDIT_RESERVE = 2;
   localparam int unsigned OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
-
-  // Information bits per slot
-  localparam int unsigned INFO_6 = info_bits_of(KSEL_6);
-  localparam int unsigned INFO_12 = info_bits_of(KSEL_12);
-  localparam int unsigned INFO_18 = info_bits_of(KSEL_18);
-  localparam int unsigned INFO_24 = info_bits_of(KSEL_24);
 
   // What a slot does in the gearbox
   typedef struct packed {
@@ -146,29 +139,14 @@ module hv_egress
   // Information positions in ascending symbol order
   element_t [KSELS-1:0][MAX_INFO_BITS-1:0] kind_info;
 
-  for (genvar kind = 0; kind < KSELS; kind++) begin : g_info
-    if (ksel_supported(ksel_e'(kind))) begin : g_supported
-      localparam int unsigned Columns = columns_of(ksel_e'(kind));
-      localparam int unsigned Delta = delta_of(ksel_e'(kind));
-      localparam int unsigned Parity0 = parity_column(ksel_e'(kind), 0);
-      localparam int unsigned Parity1 = parity_column(ksel_e'(kind), 1);
-      localparam int unsigned Parity2 = parity_column(ksel_e'(kind), 2);
-
-      always_comb begin
-        int unsigned position;
-        position = 0;
-        kind_info[kind] = '0;
-        for (int unsigned column = 0; column < Columns; column++) begin
-          if (column != Parity0 && column != Parity1 && column != Parity2) begin
-            for (int unsigned lane = 0; lane < Delta; lane++) begin
-              kind_info[kind][position] = s1_element[column*Delta+lane];
-              position++;
-            end
-          end
-        end
+  always_comb begin
+    kind_info = '0;
+    for (int kind = 0; kind < KSELS; kind++) begin
+      for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+        int index;
+        index = info_index(symbol, ksel_e'(kind));
+        if (index >= 0) kind_info[kind][index] = s1_element[symbol];
       end
-    end else begin : g_unsupported
-      assign kind_info[kind] = '0;
     end
   end
 
@@ -178,12 +156,7 @@ module hv_egress
   element_t [MAX_INFO_BITS-1:0] kept_info;
 
   always_comb begin
-    case (s1_frame.ksel)
-      KSEL_6:  slot_bits = INFO_W'(INFO_6);
-      KSEL_12: slot_bits = INFO_W'(INFO_12);
-      KSEL_18: slot_bits = INFO_W'(INFO_18);
-      default: slot_bits = INFO_W'(INFO_24);
-    endcase
+    slot_bits = information_bits(s1_frame.ksel);
 
     if (s1_tag.index < s1_frame.forced_slot) begin
       kept = slot_bits;

@@ -29,15 +29,6 @@ module hv_enc_desc
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned CAPACITY_W = BITS_W + 1;
 
-  function automatic logic [INFO_W-1:0] information_bits(ksel_e ksel);
-    case (ksel)
-      KSEL_6:  information_bits = INFO_W'(info_bits_of(KSEL_6));
-      KSEL_12: information_bits = INFO_W'(info_bits_of(KSEL_12));
-      KSEL_18: information_bits = INFO_W'(info_bits_of(KSEL_18));
-      default: information_bits = INFO_W'(info_bits_of(KSEL_24));
-    endcase
-  endfunction
-
   // Descriptor queue
   stamped_descriptor_t queue_head;
   logic queue_valid;

@@ -51,15 +51,6 @@ module hv_enc_gearbox
     enc_code_t code;
   } frame_t;
 
-  function automatic logic [INFO_W-1:0] information_bits(ksel_e ksel);
-    case (ksel)
-      KSEL_6:  information_bits = INFO_W'(info_bits_of(KSEL_6));
-      KSEL_12: information_bits = INFO_W'(info_bits_of(KSEL_12));
-      KSEL_18: information_bits = INFO_W'(info_bits_of(KSEL_18));
-      default: information_bits = INFO_W'(info_bits_of(KSEL_24));
-    endcase
-  endfunction
-
   // Bits that a slot takes with this much information left
   function automatic logic [INFO_W-1:0] take_of(logic [BITS_W-1:0] remaining,
                                                 logic [INFO_W-1:0] info_bits);
@@ -350,7 +341,7 @@ module hv_enc_gearbox
     logic [KSELS-1:0] candidate;
 
     for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
-      localparam int Index = information_index(symbol, ksel_e'(kind));
+      localparam int Index = info_index(symbol, ksel_e'(kind));
 
       if (Index < 0) begin : g_parity
         assign candidate[kind] = 1'b0;

@@ -2,8 +2,6 @@
 package hv_enc_pkg;
   import hv_pkg::*;
 
-  localparam int unsigned KSELS = 4;
-
   // Information beats and the bit accumulator
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W);
   localparam int unsigned BEAT_INDEX_W = BITS_W - BEAT_SHIFT;
@@ -33,23 +31,5 @@ package hv_enc_pkg;
     logic [BEAT_INDEX_W-1:0] last_beat;
     enc_code_t code;
   } enc_record_t;
-
-  function automatic bit parity_symbol(int unsigned symbol, ksel_e kind);
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (column_of(symbol, kind) == parity_column(kind, row)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Information index of a symbol, or -1 at a parity symbol or for an unsupported K
-  function automatic int information_index(int unsigned symbol, ksel_e kind);
-    int unsigned preceding;
-    if (!ksel_supported(kind) || parity_symbol(symbol, kind)) return -1;
-    preceding = 0;
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (parity_column(kind, row) < column_of(symbol, kind)) preceding++;
-    end
-    return int'(symbol - preceding * delta_of(kind));
-  endfunction
 
 endpackage

@@ -86,6 +86,8 @@ package hv_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
+  localparam int unsigned KSELS = 4;
+
   typedef enum logic [1:0] {
     KSEL_6  = 2'd0,
     KSEL_12 = 2'd1,
@@ -95,6 +97,9 @@ package hv_pkg;
 
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [ROT_W-1:0] rotation_t;
+
+  // An absent entry of an irregular profile has the all-ones rotation field
+  localparam rotation_t ABSENT_ROTATION = '1;
   typedef logic [POST_W-1:0] posterior_t;
   typedef logic [SLOT_SYMBOLS-1:0][POST_W-1:0] posterior_slot_t;
   typedef logic [SLOT_SYMBOLS-1:0][LLR_W-1:0] llr_slot_t;
@@ -212,10 +217,47 @@ package hv_pkg;
     return (SLOT_SYMBOLS % columns_of(ksel)) == 0 && (columns_of(ksel) % LANE_GROUPS) == 0;
   endfunction
 
-  // Column of a symbol, or zero for an unsupported K
+  function automatic logic entry_present(rotation_t rotation);
+    return rotation != ABSENT_ROTATION;
+  endfunction
+
+  // Information bits per slot as a signal-width constant
+  function automatic logic [INFO_W-1:0] information_bits(ksel_e ksel);
+    case (ksel)
+      KSEL_6:  information_bits = INFO_W'(info_bits_of(KSEL_6));
+      KSEL_12: information_bits = INFO_W'(info_bits_of(KSEL_12));
+      KSEL_18: information_bits = INFO_W'(info_bits_of(KSEL_18));
+      default: information_bits = INFO_W'(info_bits_of(KSEL_24));
+    endcase
+  endfunction
+
+  // Column and check lane of a symbol, or zero for an unsupported K
   function automatic int unsigned column_of(int unsigned symbol, ksel_e kind);
     if (!ksel_supported(kind)) return 0;
     return symbol / delta_of(kind);
+  endfunction
+
+  function automatic int unsigned check_of(int unsigned symbol, ksel_e kind);
+    if (!ksel_supported(kind)) return 0;
+    return symbol % delta_of(kind);
+  endfunction
+
+  function automatic bit is_parity_column(int unsigned column, ksel_e kind);
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      if (column == parity_column(kind, row)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Information index of a symbol, or -1 at a parity symbol or for an unsupported K
+  function automatic int info_index(int unsigned symbol, ksel_e kind);
+    int unsigned preceding;
+    if (!ksel_supported(kind) || is_parity_column(column_of(symbol, kind), kind)) return -1;
+    preceding = 0;
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      if (parity_column(kind, row) < column_of(symbol, kind)) preceding++;
+    end
+    return int'(symbol - preceding * delta_of(kind));
   endfunction
 
   // Lane parts: runs of lanes inside a lane group that stay in one column for every supported K

@@ -49,7 +49,6 @@ module hv_regs
   localparam int unsigned INDEX_W = APB_ADDR_W - 2;
   localparam int unsigned TABLE_SELECT_BIT = APB_ADDR_W - 1;
   localparam int unsigned RULE_W = 3;
-  localparam int unsigned KSELS = 4;
 
   // Register word indices
   localparam logic [INDEX_W-1:0] INDEX_ID = INDEX_W'('h000 >> 2);

@@ -19,7 +19,6 @@ module hv_shift_net #(
   import hv_pkg::*;
 
   localparam int unsigned STEPS = ROT_W;
-  localparam int unsigned KSELS = 4;
 
   // Lane that a symbol takes at one step, itself when the step or an unsupported degree moves nothing
   function automatic int unsigned step_source(int unsigned symbol, ksel_e kind, int unsigned step);
@@ -32,11 +31,6 @@ module hv_shift_net #(
     base  = symbol - symbol % delta;
     if (INVERSE) return base + (symbol % delta + delta - shift) % delta;
     return base + (symbol % delta + shift) % delta;
-  endfunction
-
-  function automatic int unsigned symbol_column(int unsigned symbol, ksel_e kind);
-    if (!ksel_supported(kind)) return 0;
-    return symbol / delta_of(kind);
   endfunction
 
   // Split so that a coverage build does not see one variable feeding itself
@@ -52,7 +46,7 @@ module hv_shift_net #(
       // Candidate per degree
       for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
         localparam int unsigned Source = step_source(symbol, ksel_e'(kind), step);
-        localparam int unsigned Column = symbol_column(symbol, ksel_e'(kind));
+        localparam int unsigned Column = column_of(symbol, ksel_e'(kind));
 
         if (Source == symbol) begin : g_still
           assign move[kind]  = 1'b0;

@@ -28,7 +28,6 @@ package hv_stage_pkg;
   localparam int unsigned RESIDUES = 4;
   localparam int unsigned RESIDUE_W = 2;
   localparam int unsigned WORD_W = $clog2(WINDOW_WORDS);
-  localparam int unsigned KSELS = 4;
 
   typedef logic [RESIDUE_W-1:0] residue_t;
   typedef logic [WORD_W-1:0] word_t;
@@ -36,27 +35,6 @@ package hv_stage_pkg;
 
   function automatic int unsigned part_column(int unsigned part, ksel_e kind);
     return column_of(part_first(part), kind);
-  endfunction
-
-  function automatic bit is_parity_column(int unsigned column, ksel_e kind);
-    for (int row = 0; row < ROWS; row++) begin
-      if (column == parity_column(kind, row)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Information index of a symbol, or -1 at a parity symbol
-  function automatic int info_index(int unsigned symbol, ksel_e kind);
-    int unsigned column;
-    int unsigned preceding;
-    if (!ksel_supported(kind)) return -1;
-    column = column_of(symbol, kind);
-    if (is_parity_column(column, kind)) return -1;
-    preceding = 0;
-    for (int unsigned other = 0; other < column; other++) begin
-      if (is_parity_column(other, kind)) preceding++;
-    end
-    return int'(symbol - preceding * delta_of(kind));
   endfunction
 
   // Constant tables, indexed by degree and then by symbol or part

@@ -24,7 +24,6 @@ module hv_syndrome
           hv_event_if.source    corrected_events
 );
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned RESIDUES = 4;
   localparam int unsigned RESIDUE_W = 2;
   localparam int unsigned HISTORY = 2 ** $clog2(MAX_MEMORY + 1);

@@ -3,7 +3,6 @@ module tb_arith;
   import hv_pkg::*;
 
   localparam int unsigned WIDTH = POST_W;
-  localparam int unsigned KSELS = 4;
   localparam int unsigned SHIFT_TRIALS = 300;
   localparam int unsigned EXPAND_TRIALS = 300;
   localparam int unsigned CN_CYCLES = 6000;

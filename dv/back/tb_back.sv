@@ -12,7 +12,6 @@ module tb_back
   localparam int unsigned QUEUE_LIMIT = 600;
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
   localparam int unsigned MIN_MODULUS = 27;
-  localparam int unsigned KSELS = 4;
   localparam int unsigned OUTPUT_DEPTH = 16;
   localparam int unsigned HELD_LEAD = OUTPUT_DEPTH - 1;
 

@@ -28,7 +28,6 @@ module hv_egress_formal
     input logic                                 pick_beat
 );
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_W);
   localparam int unsigned BEAT_INDEX_W = BITS_W - BEAT_SHIFT + 1;
   localparam int unsigned NO_INFO = 2 ** (INFO_W + 1) - 1;

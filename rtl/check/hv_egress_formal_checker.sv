@@ -38,7 +38,6 @@ module hv_egress_formal_checker
     input logic                               soft_out_tlast
 );
 
-  localparam int unsigned KSELS = 4;
   localparam int unsigned PUSH_STAGES = 5;
 
   default clocking @(posedge clk);
