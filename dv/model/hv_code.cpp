@@ -37,7 +37,8 @@ Code make_code(const hv_build &build, const hv_profile &profile) {
         Edge &edge = code.edges[(j * code.delta + d) * code.columns + k];
         edge.column = k;
         edge.delay = profile.delay[j][k];
-        edge.symbol = k * code.delta + (d + profile.rotation[j][k]) % code.delta;
+        edge.present = profile.rotation[j][k] != kAbsentRotation;
+        edge.symbol = edge.present ? k * code.delta + (d + profile.rotation[j][k]) % code.delta : -1;
       }
     }
   }
@@ -71,6 +72,8 @@ using namespace hv;
 
 namespace {
 
+bool present(const hv_profile &profile, int row, int column) { return profile.rotation[row][column] != kAbsentRotation; }
+
 int check_rules(const hv_build &build, const hv_profile &profile) {
   int columns = profile.k;
 
@@ -81,7 +84,8 @@ int check_rules(const hv_build &build, const hv_profile &profile) {
   int delta = build.symbols / columns;
   for (int j = 0; j < HV_ROWS; j++)
     for (int k = 0; k < columns; k++)
-      if (profile.rotation[j][k] < 0 || profile.rotation[j][k] >= delta) return 1;
+      if (profile.rotation[j][k] < 0 || (profile.rotation[j][k] >= delta && profile.rotation[j][k] != kAbsentRotation))
+        return 1;
 
   // Rule 2, parity
   for (int i = 0; i < HV_ROWS; i++) {
@@ -112,6 +116,24 @@ int check_rules(const hv_build &build, const hv_profile &profile) {
       for (int i = j + 1; i < HV_ROWS; i++)
         if (profile.delay[i][k] % 4 == a % 4) return 4;
     }
+  }
+
+  // Rule 5, present
+  for (int i = 0; i < HV_ROWS; i++)
+    if (!present(profile, i, parity_column(columns, build.lane_groups, i))) return 5;
+
+  // Rule 6, column
+  for (int k = 0; k < columns; k++) {
+    int degree = 0;
+    for (int j = 0; j < HV_ROWS; j++) degree += present(profile, j, k);
+    if (degree < 2) return 6;
+  }
+
+  // Rule 7, row
+  for (int j = 0; j < HV_ROWS; j++) {
+    int degree = 0;
+    for (int k = 0; k < columns; k++) degree += present(profile, j, k);
+    if (degree < 2) return 7;
   }
   return 0;
 }
@@ -151,6 +173,8 @@ int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_pr
   if (!profile->enabled) return 0;
   return check_rules(*build, *profile);
 }
+
+int hv_entry_present(const hv_profile *profile, int row, int column) { return present(*profile, row, column); }
 
 int hv_frame_geometry(const hv_build *build, const hv_profile *profile, int length, int shorten,
                       int *data_slots, int *info_bits, int *user_bits) {
@@ -209,10 +233,11 @@ void hv_encode(const hv_build *build, const hv_profile *profile, int length, int
             target = edge.symbol;
             continue;
           }
+          if (!edge.present) continue;
           int y = t - edge.delay;
           if (y >= 0) sum ^= value[size_t(y) * symbols + edge.symbol];
         }
-        slot[target] = uint8_t(sum);
+        if (target >= 0) slot[target] = uint8_t(sum);
       }
     }
   }
@@ -234,7 +259,7 @@ int hv_syndrome_weight(const hv_build *build, const hv_profile *profile, int len
         for (int k = 0; k < code.columns; k++) {
           const Edge &edge = code.edge(j, d, k);
           int y = x - edge.delay;
-          if (y >= 0) sum ^= get_bit(hard, long(y) * symbols + edge.symbol);
+          if (edge.present && y >= 0) sum ^= get_bit(hard, long(y) * symbols + edge.symbol);
         }
         weight += sum;
       }

@@ -16,12 +16,15 @@ constexpr int kPosteriorMax = 127;
 constexpr int kSoftMax = 7;
 constexpr int kMinFrame = 32;
 constexpr int kMaxFrame = 4096;
+constexpr int kAbsentRotation = 31;
 
-// One edge of a check: column k, its delay and the symbol it reads
+// One edge of a check: column k, its delay and the symbol it reads. An absent entry keeps its
+// delay but reads no symbol (symbol -1).
 struct Edge {
   int column;
   int delay;
   int symbol;
+  bool present;
 };
 
 struct Code {

@@ -64,11 +64,12 @@ void run_stage(const Code &code, int length, const uint8_t *forced, int *posteri
         int parity = 0;
 
         for (int k = 0; k < columns; k++) {
+          // An absent edge counts as an edge before the frame
           int y = x - edges[k].delay;
           int sign = 0;
           int magnitude = kMagnitudeMax;
           edge_index[k] = -1;
-          if (y >= 0) {
+          if (edges[k].present && y >= 0) {
             edge_index[k] = y * symbols + edges[k].symbol;
             edge_difference[k] = posterior[edge_index[k]] - previous.message(k);
             sign = edge_difference[k] < 0;

@@ -19,7 +19,7 @@ typedef struct {
   int shortening;
 } hv_build;
 
-// Profile after commit: delays already reduced modulo M
+// Profile after commit: delays already reduced modulo M, rotation 31 for an absent entry
 typedef struct {
   int enabled;
   int k;
@@ -55,6 +55,10 @@ void hv_build_default(hv_build *build, int layout);
 
 // Parse a 32-word table image and reduce it. Returns 0, or the number of the first failing rule
 int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_profile *profile);
+
+// 1 when entry (row, column) of the table is present, 0 when its rotation field holds the
+// absent marker 31
+int hv_entry_present(const hv_profile *profile, int row, int column);
 
 // Frame geometry: data slots D, information bits per slot, user bits B; returns 0 when the
 // descriptor is valid

@@ -53,9 +53,10 @@ int unsatisfied_checks(const Setup &setup, const Layout &layout, int length, con
       for (int d = 0; d < layout.delta; d++) {
         int sum = 0;
         for (int k = 0; k < layout.columns; k++) {
+          int rotation = setup.profile.rotation[j][k];
           int y = t - setup.profile.delay[j][k];
-          int l = (d + setup.profile.rotation[j][k]) % layout.delta;
-          if (y >= 0) sum ^= v[size_t(y) * layout.symbols + k * layout.delta + l];
+          if (rotation == 31 || y < 0) continue;
+          sum ^= v[size_t(y) * layout.symbols + k * layout.delta + (d + rotation) % layout.delta];
         }
         weight += sum;
       }
@@ -178,10 +179,13 @@ void test_frames(Checker &checker, const std::vector<TestProfile> &profiles) {
     std::vector<uint8_t> code = unpack(packed, bits);
 
     long wrong = long(random.below(20)) * layout.symbols + layout.info_symbol[size_t(random.below(layout.info_per_slot))];
+    int degree = 0;
+    for (int j = 0; j < 3; j++) degree += setup.profile.rotation[j][wrong % layout.symbols / layout.delta] != 31;
     code[size_t(wrong)] ^= 1;
-    checker.expect_equal(unsatisfied_checks(setup, layout, length, code), 3, setup.name + ": one flip, three checks");
+    checker.expect_equal(unsatisfied_checks(setup, layout, length, code), degree,
+                         setup.name + ": one flip, one check per present entry of its column");
     packed[size_t(wrong >> 3)] ^= uint8_t(1u << (wrong & 7));
-    checker.expect_equal(hv_syndrome_weight(&setup.build, &setup.profile, length, packed.data()), 3,
+    checker.expect_equal(hv_syndrome_weight(&setup.build, &setup.profile, length, packed.data()), degree,
                          setup.name + ": one flip, syndrome weight");
     if (!own) continue;
 
