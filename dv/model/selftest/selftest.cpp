@@ -103,6 +103,9 @@ bool run(const std::string &cases_directory) {
     }
   }
   checker.expect(!profiles.empty(), "profile images found under " + cases_directory);
+  std::vector<TestProfile> irregular = irregular_variants(profiles);
+  checker.expect(!irregular.empty(), "irregular images made");
+  profiles.insert(profiles.end(), irregular.begin(), irregular.end());
 
   struct Group {
     const char *name;

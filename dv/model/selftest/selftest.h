@@ -60,6 +60,9 @@ class Random {
 
 bool run(const std::string &cases_directory);
 
+// Irregular images made from our own regular ones by marking entries absent under rules 5 to 7
+std::vector<TestProfile> irregular_variants(const std::vector<TestProfile> &profiles);
+
 void test_rules(Checker &checker);
 void test_profile_files(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_geometry(Checker &checker);

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <string>
 
 namespace hv {
 namespace selftest {
@@ -82,7 +83,85 @@ uint64_t frame_digest(const hv_build &build, const hv_profile &profile) {
   return digest.value();
 }
 
+int parity_of(int columns, int groups, int row) { return columns / groups * (groups - 2 + row) - 1; }
+
+int rotation_field(const uint32_t words[32], int row, int column) {
+  int entry = HV_MAX_COLUMNS * row + column;
+  return int(words[19 + entry / 6] >> (5 * (entry % 6)) & 31);
+}
+
+void set_rotation(uint32_t words[32], int row, int column, int value) {
+  int entry = HV_MAX_COLUMNS * row + column;
+  words[19 + entry / 6] &= ~(31u << (5 * (entry % 6)));
+  words[19 + entry / 6] |= uint32_t(value & 31) << (5 * (entry % 6));
+}
+
+int columns_of(const uint32_t words[32]) { return 6 * (int(words[0] >> 4 & 3) + 1); }
+
+std::string base_name(const std::string &name) {
+  size_t slash = name.find_last_of('/');
+  std::string base = name.substr(slash == std::string::npos ? 0 : slash + 1);
+  return base.size() > 4 && base.compare(base.size() - 4, 4, ".hex") == 0 ? base.substr(0, base.size() - 4) : base;
+}
+
+bool all_present(const uint32_t words[32]) {
+  for (int j = 0; j < HV_ROWS; j++)
+    for (int k = 0; k < columns_of(words); k++)
+      if (rotation_field(words, j, k) == 31) return false;
+  return true;
+}
+
 }  // namespace
+
+std::vector<TestProfile> irregular_variants(const std::vector<TestProfile> &profiles) {
+  std::vector<TestProfile> variants;
+  Random random(31);
+  for (const TestProfile &file : profiles) {
+    if (file.name.rfind("model/", 0) != 0 || !all_present(file.words)) continue;
+    int columns = columns_of(file.words);
+    int groups = layout_image(file) ? 3 : 6;
+    int parity[HV_ROWS];
+    for (int i = 0; i < HV_ROWS; i++) parity[i] = parity_of(columns, groups, i);
+    auto is_parity = [&](int k) { return k == parity[0] || k == parity[1] || k == parity[2]; };
+    std::vector<int> information;
+    for (int k = 0; k < columns; k++)
+      if (!is_parity(k)) information.push_back(k);
+    std::string base = "irregular/" + base_name(file.name);
+
+    // Every other information column loses one row, parity columns 0 and 2 one row each
+    TestProfile columns_variant = file;
+    columns_variant.name = base + " degree-2 columns";
+    for (size_t n = 0; n < information.size(); n += 2) set_rotation(columns_variant.words, int(n / 2 % 3), information[n], 31);
+    set_rotation(columns_variant.words, 1, parity[0], 31);
+    set_rotation(columns_variant.words, 0, parity[2], 31);
+    variants.push_back(columns_variant);
+
+    // Check row 2 keeps its parity column and one information column
+    TestProfile row_variant = file;
+    row_variant.name = base + " row of two";
+    for (int k = 0; k < columns; k++)
+      if (k != parity[2] && k != information.back()) set_rotation(row_variant.words, 2, k, 31);
+    variants.push_back(row_variant);
+
+    // Check row 0 keeps its parity column and two information columns
+    row_variant = file;
+    row_variant.name = base + " row of three";
+    for (int k = 0; k < columns; k++)
+      if (k != parity[0] && k != information[0] && k != information[information.size() / 2])
+        set_rotation(row_variant.words, 0, k, 31);
+    variants.push_back(row_variant);
+
+    // Random entries absent, at most one per column and never a parity entry
+    TestProfile random_variant = file;
+    random_variant.name = base + " random";
+    for (int k = 0; k < columns; k++) {
+      int row = random.below(5);
+      if (row < HV_ROWS && !(is_parity(k) && parity[row] == k)) set_rotation(random_variant.words, row, k, 31);
+    }
+    variants.push_back(random_variant);
+  }
+  return variants;
+}
 
 void test_regular_digests(Checker &checker, const std::vector<TestProfile> &profiles) {
   // Digests of the model before absent entries were added. Regular frames must not change.

@@ -177,6 +177,105 @@ void test_rules(Checker &checker) {
     checker.expect_equal(rule_of(fields), 4, "rule 4: delay 12");
   }
 
+  // Absent entries. Columns 3, 4 and 5 are the parity columns p0, p1 and p2 of K = 6.
+  {
+    TableFields fields = base;
+    fields.rotation[1][0] = 31;
+    fields.rotation[2][4] = 31;
+    fields.rotation[0][5] = 31;
+    checker.expect_equal(rule_of(fields), 0, "absent: degree-2 columns, parity columns among them");
+    fields.rotation[0][1] = 24;
+    checker.expect_equal(rule_of(fields), 1, "rule 1: rotation 24 at delta 24");
+    for (int rotation = 25; rotation <= 30; rotation++) {
+      fields.rotation[0][1] = rotation;
+      checker.expect_equal(rule_of(fields), 1, "rule 1: rotation " + std::to_string(rotation) + " at delta 24");
+    }
+    fields.rotation[0][1] = 31;
+    checker.expect_equal(rule_of(fields), 0, "rule 1: rotation 31 marks an absent entry");
+  }
+  {
+    // Layout build K = 24, delta 2, parity columns 7, 15 and 23
+    TableFields fields;
+    fields.ksel = 3;
+    for (int k = 0; k < 24; k++) {
+      fields.mother_delay[0][k] = k == 15 || k == 23 ? 13 : 0;
+      fields.mother_delay[1][k] = k == 15 ? 0 : k == 23 ? 26 : 13;
+      fields.mother_delay[2][k] = k == 15 ? 26 : k == 23 ? 0 : 26;
+    }
+    fields.rotation[0][0] = 1;
+    checker.expect_equal(rule_of(fields, 1), 0, "layout K = 24: rotation 1 at delta 2");
+    fields.rotation[0][0] = 2;
+    checker.expect_equal(rule_of(fields, 1), 1, "layout K = 24: rotation 2 at delta 2");
+    fields.rotation[0][0] = 30;
+    checker.expect_equal(rule_of(fields, 1), 1, "layout K = 24: rotation 30 at delta 2");
+    fields.rotation[0][0] = 31;
+    checker.expect_equal(rule_of(fields, 1), 0, "layout K = 24: rotation 31 at delta 2");
+  }
+
+  // Rule 5, present
+  for (int i = 0; i < HV_ROWS; i++) {
+    TableFields fields = base;
+    fields.rotation[i][3 + i] = 31;
+    checker.expect_equal(rule_of(fields), 5, "rule 5: parity entry (" + std::to_string(i) + ", p" + std::to_string(i) + ") absent");
+  }
+
+  // Rule 6, column
+  {
+    TableFields fields = base;
+    fields.rotation[0][0] = 31;
+    fields.rotation[2][0] = 31;
+    checker.expect_equal(rule_of(fields), 6, "rule 6: information column with one present entry");
+    fields = base;
+    fields.rotation[1][5] = 31;
+    fields.rotation[0][5] = 31;
+    checker.expect_equal(rule_of(fields), 6, "rule 6: parity column with one present entry");
+    for (int j = 0; j < HV_ROWS; j++) fields.rotation[j][2] = 31;
+    checker.expect_equal(rule_of(fields), 6, "rule 6: column with no present entry");
+    fields.rotation[0][3] = 31;
+    checker.expect_equal(rule_of(fields), 5, "rules 5 and 6 broken report 5");
+  }
+
+  // Rule 7, row
+  {
+    TableFields fields = base;
+    for (int k = 0; k < 6; k++)
+      if (k != 5) fields.rotation[2][k] = 31;
+    checker.expect_equal(rule_of(fields), 7, "rule 7: check row 2 with one present column");
+    fields.rotation[0][0] = 31;
+    checker.expect_equal(rule_of(fields), 6, "rules 6 and 7 broken report 6");
+    fields.rotation[0][0] = 5;
+    fields.rotation[2][1] = 0;
+    checker.expect_equal(rule_of(fields), 0, "rule 7: check row 2 with two present columns");
+    fields = base;
+    for (int k = 0; k < 6; k++)
+      if (k != 5) fields.rotation[2][k] = 31;
+    fields.rotation[2][6] = 0;
+    fields.mother_delay[2][6] = 13;
+    checker.expect_equal(rule_of(fields), 7, "rule 7: columns k >= K do not count");
+  }
+
+  // Rules 2 to 4 still hold for the delays of absent entries
+  {
+    TableFields fields = base;
+    fields.rotation[1][3] = 31;
+    fields.mother_delay[1][3] = 0;
+    checker.expect_equal(rule_of(fields), 2, "rule 2: absent entry (1, p0) with delay 0");
+    fields = base;
+    fields.rotation[1][0] = 31;
+    fields.mother_delay[1][0] = 5;
+    checker.expect_equal(rule_of(fields), 3, "rule 3: absent entry with delay 5");
+    fields = base;
+    fields.rotation[2][0] = 31;
+    fields.mother_delay[2][0] = 25;
+    checker.expect_equal(rule_of(fields), 4, "rule 4: absent entry in the class of another");
+    fields.rotation[0][3] = 31;
+    checker.expect_equal(rule_of(fields), 4, "rules 4 and 5 broken report 4");
+    fields = base;
+    fields.rotation[2][0] = 30;
+    fields.rotation[0][3] = 31;
+    checker.expect_equal(rule_of(fields), 1, "rules 1 and 5 broken report 1");
+  }
+
   // Only enabled profiles are checked
   {
     TableFields fields = base;
