@@ -121,6 +121,7 @@ bool run(const std::string &cases_directory) {
       {"short frames", test_short_frames},
       {"channel", [](Checker &c, const std::vector<TestProfile> &) { test_channel(c); }},
       {"noisy decode", test_noisy_decode},
+      {"reference stage", test_reference_stage},
       {"regular digests", test_regular_digests},
   };
   for (const Group &group : groups) {

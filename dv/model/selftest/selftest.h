@@ -72,6 +72,7 @@ void test_arithmetic(Checker &checker);
 void test_soft_values(Checker &checker);
 void test_channel(Checker &checker);
 void test_noisy_decode(Checker &checker, const std::vector<TestProfile> &profiles);
+void test_reference_stage(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_regular_digests(Checker &checker, const std::vector<TestProfile> &profiles);
 
 }  // namespace selftest

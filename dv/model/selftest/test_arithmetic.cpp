@@ -85,6 +85,44 @@ void test_arithmetic(Checker &checker) {
     checker.expect_equal(stage.record_out[0].min1[0][23], 0, "lanes of zero posteriors");
   }
 
+  // The same inputs with entry (0, 1) absent. Its edge is sign 0 and magnitude 31, and symbols 47
+  // and 25 keep their posteriors because their other checks see zero messages.
+  {
+    Stage stage;
+    TableFields fields = small_table();
+    fields.rotation[0][1] = 31;
+    uint32_t words[32];
+    table_words(fields, words);
+    checker.expect_equal(hv_profile_from_words(&stage.build, words, &stage.profile), 0, "absent (0, 1): legal");
+    const std::map<int, int> input = {{5, 5}, {47, -3}, {48, 7}, {72, -9}, {7, 1}, {25, 2}, {50, -6}, {74, 4}};
+    for (const auto &item : input) stage.posterior_in[size_t(item.first)] = int8_t(item.second);
+    stage.run(0, true);
+
+    const hv_check_record &record = stage.record_out[0];
+    expect_summary(checker, record, 0, 0, 5, 7, 0, 1, "absent (0, 1) lane 0");
+    expect_signs(checker, record, 0, 0, {0, 0, 0, 1, 0, 0}, "absent (0, 1) lane 0");
+    expect_summary(checker, record, 0, 2, 1, 4, 0, 1, "absent (0, 1) lane 2");
+    expect_signs(checker, record, 0, 2, {0, 0, 1, 0, 0, 0}, "absent (0, 1) lane 2");
+    expect_posteriors(checker, stage, {{5, -1}, {47, -3}, {48, 3}, {72, -5}, {7, -2}, {25, 2}, {50, -6}, {74, 4}},
+                      "absent (0, 1)");
+
+    // Row 0 keeps columns 3 to 5, and only column 3 lies in the frame at slot 0. In lane 1 its
+    // magnitude is 31 as well, so every edge ties and the lowest column, an absent one, is stored.
+    TableFields sparse = small_table();
+    sparse.rotation[0][0] = 31;
+    sparse.rotation[0][1] = 31;
+    sparse.rotation[0][2] = 31;
+    table_words(sparse, words);
+    checker.expect_equal(hv_profile_from_words(&stage.build, words, &stage.profile), 0, "row 0 of three: legal");
+    stage.posterior_in[73] = 40;
+    stage.run(0, true);
+    expect_summary(checker, stage.record_out[0], 0, 0, 9, 31, 3, 1, "row 0 of three, slot 0");
+    expect_signs(checker, stage.record_out[0], 0, 0, {0, 0, 0, 1, 0, 0}, "row 0 of three, slot 0");
+    checker.expect_equal(stage.record_out[0].position[0][1], 0, "all edges at 31: position 0");
+    checker.expect_equal(stage.record_out[0].min2[0][1], 31, "all edges at 31: min2");
+    expect_posteriors(checker, stage, {{5, 5}, {47, -3}, {48, 7}, {72, 21}, {73, 70}}, "row 0 of three");
+  }
+
   // Stage n > 0: old messages from the stored record, magnitude limit 31 and posterior limit 127.
   // D is not limited before the new message is added (120 + 9 - 8 = 121).
   {

@@ -2,8 +2,10 @@
 #include "selftest.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstring>
 #include <string>
+#include <utility>
 
 namespace hv {
 namespace selftest {
@@ -111,7 +113,153 @@ bool all_present(const uint32_t words[32]) {
   return true;
 }
 
+// One stage written again from the decoder arithmetic, one check at a time
+struct ReferenceStage {
+  int symbols, columns, delta, offset;
+  const hv_profile &profile;
+  std::vector<int> posterior;
+  std::vector<uint8_t> forced;
+
+  ReferenceStage(const hv_build &build, const hv_profile &profile_in, int length, long user_bits)
+      : symbols(build.symbols),
+        columns(profile_in.k),
+        delta(build.symbols / profile_in.k),
+        offset(profile_in.offset),
+        profile(profile_in),
+        forced(size_t(length) * build.symbols, 0) {
+    std::vector<int> information;
+    for (int s = 0; s < symbols; s++) {
+      int k = s / delta;
+      bool parity = false;
+      for (int i = 0; i < HV_ROWS; i++) parity = parity || k == parity_of(columns, build.lane_groups, i);
+      if (!parity) information.push_back(s);
+    }
+    for (int t = 0; t < length; t++)
+      for (size_t i = 0; i < information.size(); i++)
+        if (long(t) * long(information.size()) + long(i) >= user_bits) forced[size_t(t) * symbols + information[i]] = 1;
+  }
+
+  int message(const hv_check_record &record, int row, int lane, int column) const {
+    int minimum = column == record.position[row][lane] ? record.min2[row][lane] : record.min1[row][lane];
+    int magnitude = std::max(minimum - offset, 0);
+    return record.parity[row][lane] ^ record.sign[row][column * delta + lane] ? -magnitude : magnitude;
+  }
+
+  void check(int slot, int row, int lane, const hv_check_record *old_record, hv_check_record &record,
+             std::vector<std::pair<long, int>> &writes) const {
+    std::vector<int> magnitude(size_t(columns), 31), sign(size_t(columns), 0), difference(size_t(columns), 0);
+    std::vector<long> variable(size_t(columns), -1);
+    for (int k = 0; k < columns; k++) {
+      int rotation = profile.rotation[row][k];
+      int y = slot - profile.delay[row][k];
+      if (rotation == 31 || y < 0) continue;
+      variable[size_t(k)] = long(y) * symbols + k * delta + (lane + rotation) % delta;
+      int old_message = old_record ? message(*old_record, row, lane, k) : 0;
+      difference[size_t(k)] = posterior[size_t(variable[size_t(k)])] - old_message;
+      sign[size_t(k)] = difference[size_t(k)] < 0;
+      magnitude[size_t(k)] = std::min(std::abs(difference[size_t(k)]), 31);
+    }
+
+    int position = int(std::min_element(magnitude.begin(), magnitude.end()) - magnitude.begin());
+    int min2 = 31;
+    int parity = 0;
+    for (int k = 0; k < columns; k++) {
+      if (k != position) min2 = std::min(min2, magnitude[size_t(k)]);
+      parity ^= sign[size_t(k)];
+      record.sign[row][k * delta + lane] = uint8_t(sign[size_t(k)]);
+    }
+    record.min1[row][lane] = uint8_t(magnitude[size_t(position)]);
+    record.min2[row][lane] = uint8_t(min2);
+    record.position[row][lane] = uint8_t(position);
+    record.parity[row][lane] = uint8_t(parity);
+
+    for (int k = 0; k < columns; k++) {
+      if (variable[size_t(k)] < 0 || forced[size_t(variable[size_t(k)])]) continue;
+      int value = difference[size_t(k)] + message(record, row, lane, k);
+      writes.push_back({variable[size_t(k)], std::min(std::max(value, -127), 127)});
+    }
+  }
+
+  void run(int length, const hv_check_record *old_records, hv_check_record *new_records) {
+    for (int x = 0; x < length; x++) {
+      std::memset(&new_records[x], 0, sizeof new_records[x]);
+      std::vector<std::pair<long, int>> writes;
+      for (int j = 0; j < HV_ROWS; j++)
+        for (int d = 0; d < delta; d++) check(x, j, d, old_records ? &old_records[x] : nullptr, new_records[x], writes);
+      for (const auto &write : writes) posterior[size_t(write.first)] = write.second;
+    }
+  }
+};
+
+void random_records(Random &random, const hv_build &build, const hv_profile &profile,
+                    std::vector<hv_check_record> &records) {
+  for (auto &record : records) {
+    std::memset(&record, 0, sizeof record);
+    for (int j = 0; j < HV_ROWS; j++) {
+      for (int s = 0; s < build.symbols; s++) record.sign[j][s] = uint8_t(random.below(2));
+      for (int d = 0; d < build.symbols / profile.k; d++) {
+        int low = random.below(32);
+        record.min1[j][d] = uint8_t(low);
+        record.min2[j][d] = uint8_t(low + random.below(32 - low));
+        record.position[j][d] = uint8_t(random.below(profile.k));
+        record.parity[j][d] = uint8_t(random.below(2));
+      }
+    }
+  }
+}
+
 }  // namespace
+
+void test_reference_stage(Checker &checker, const std::vector<TestProfile> &profiles) {
+  Random random(47);
+  int tested = 0;
+  for (const TestProfile &file : profiles) {
+    bool irregular = file.name.rfind("irregular/", 0) == 0;
+    if (!irregular && file.name.rfind("model/", 0) != 0) continue;
+    hv_build build;
+    hv_build_default(&build, layout_image(file));
+    hv_profile profile;
+    if (hv_profile_from_words(&build, file.words, &profile) != 0) continue;
+    tested += irregular;
+
+    int memory = profile.modulus - 1;
+    int length = std::max(32, memory + 1) + 7;
+    int info_per_slot = build.symbols - 3 * (build.symbols / profile.k);
+    long capacity = long(length - memory) * info_per_slot;
+    long shorten = random.below(int(capacity) + 1);
+    long bits = long(length) * build.symbols;
+
+    // Arbitrary posteriors and records, then the decoder's own posteriors and records at stage 1
+    for (int round = 0; round < 2; round++) {
+      std::string name = file.name + (round ? " stage 1 of a noisy frame" : " arbitrary stage input");
+      ReferenceStage reference(build, profile, length, capacity - shorten);
+      std::vector<int8_t> posterior(static_cast<size_t>(bits));
+      for (size_t n = 0; n < posterior.size(); n++)
+        posterior[n] = reference.forced[n] ? 127 : int8_t(round ? random.below(31) - 15 : random.below(255) - 127);
+      std::vector<hv_check_record> records(static_cast<size_t>(length));
+      std::vector<int8_t> next(static_cast<size_t>(bits));
+      std::vector<hv_check_record> next_records(static_cast<size_t>(length));
+      if (round) {
+        hv_stage_frame(&build, &profile, length, int(shorten), posterior.data(), nullptr, next.data(), records.data());
+        posterior = next;
+      } else {
+        random_records(random, build, profile, records);
+      }
+
+      hv_stage_frame(&build, &profile, length, int(shorten), posterior.data(), records.data(), next.data(),
+                     next_records.data());
+      reference.posterior.assign(posterior.begin(), posterior.end());
+      std::vector<hv_check_record> expected(static_cast<size_t>(length));
+      reference.run(length, records.data(), expected.data());
+
+      bool same_posteriors = std::equal(next.begin(), next.end(), reference.posterior.begin());
+      bool same_records = std::memcmp(next_records.data(), expected.data(), expected.size() * sizeof expected[0]) == 0;
+      checker.expect(same_posteriors, name + ": posteriors equal the reference");
+      checker.expect(same_records, name + ": records equal the reference");
+    }
+  }
+  checker.expect(tested > 0, "reference stage: irregular images");
+}
 
 std::vector<TestProfile> irregular_variants(const std::vector<TestProfile> &profiles) {
   std::vector<TestProfile> variants;
