@@ -72,7 +72,9 @@ using namespace hv;
 
 namespace {
 
-bool present(const hv_profile &profile, int row, int column) { return profile.rotation[row][column] != kAbsentRotation; }
+bool present(const hv_profile &profile, int row, int column) {
+  return profile.rotation[row][column] != kAbsentRotation;
+}
 
 int check_rules(const hv_build &build, const hv_profile &profile) {
   int columns = profile.k;
@@ -82,10 +84,12 @@ int check_rules(const hv_build &build, const hv_profile &profile) {
   if (profile.modulus < 2 || profile.modulus > build.max_memory + 1) return 1;
   if (profile.shift > HV_SHIFT_MAX) return 1;
   int delta = build.symbols / columns;
-  for (int j = 0; j < HV_ROWS; j++)
-    for (int k = 0; k < columns; k++)
-      if (profile.rotation[j][k] < 0 || (profile.rotation[j][k] >= delta && profile.rotation[j][k] != kAbsentRotation))
-        return 1;
+  for (int j = 0; j < HV_ROWS; j++) {
+    for (int k = 0; k < columns; k++) {
+      int rotation = profile.rotation[j][k];
+      if (present(profile, j, k) && (rotation < 0 || rotation >= delta)) return 1;
+    }
+  }
 
   // Rule 2, parity
   for (int i = 0; i < HV_ROWS; i++) {

@@ -279,7 +279,8 @@ std::vector<TestProfile> irregular_variants(const std::vector<TestProfile> &prof
     // Every other information column loses one row, parity columns 0 and 2 one row each
     TestProfile columns_variant = file;
     columns_variant.name = base + " degree-2 columns";
-    for (size_t n = 0; n < information.size(); n += 2) set_rotation(columns_variant.words, int(n / 2 % 3), information[n], 31);
+    for (size_t n = 0; n < information.size(); n += 2)
+      set_rotation(columns_variant.words, int(n / 2 % 3), information[n], 31);
     set_rotation(columns_variant.words, 1, parity[0], 31);
     set_rotation(columns_variant.words, 0, parity[2], 31);
     variants.push_back(columns_variant);

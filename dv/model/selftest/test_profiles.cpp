@@ -216,7 +216,8 @@ void test_rules(Checker &checker) {
   for (int i = 0; i < HV_ROWS; i++) {
     TableFields fields = base;
     fields.rotation[i][3 + i] = 31;
-    checker.expect_equal(rule_of(fields), 5, "rule 5: parity entry (" + std::to_string(i) + ", p" + std::to_string(i) + ") absent");
+    std::string entry = "(" + std::to_string(i) + ", p" + std::to_string(i) + ")";
+    checker.expect_equal(rule_of(fields), 5, "rule 5: parity entry " + entry + " absent");
   }
 
   // Rule 6, column
