@@ -2,6 +2,7 @@
 """Profile tables of the code format, built from quadratic permutation polynomials."""
 
 import argparse
+import dataclasses
 import functools
 import itertools
 import math
@@ -20,12 +21,18 @@ WORDS = 32
 DELAY_BYTE = 4
 ROTATION_WORD = 19
 ENTRIES = 24
+ABSENT = 31
+MAX_SHIFT = 4
 
 # Frame-end rule: every single information bit, and every pair of bits in one
 # slot and column, in the last 2M data slots must give a codeword of at least
 # this weight.
 FRAME_END_MINIMUM = 6
 FRAME_END_PREFERRED = 10
+
+# A thinned row leaves most columns with degree 2, and those profiles exist
+# for the hardware tests, so they need only this weight.
+FRAME_END_THINNED = 4
 
 OUT_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases" / "profiles"
 COMMAND = "python3 dv/profiles/hv_profiles.py"
@@ -41,6 +48,15 @@ class Spec:
     source: str
     mother: int = 67
     seed: int = 1
+    base: str = ""
+    row_degree: int = 0
+    absent: int = 0
+
+
+def irregular(name, base, **thinning):
+    """An irregular spec that leaves entries out of the table of a regular one."""
+    spec = next(spec for spec in SPECS if spec.name == base)
+    return dataclasses.replace(spec, name=name, base=base, **thinning)
 
 
 SPECS = [
@@ -58,19 +74,31 @@ SPECS = [
     Spec("layout_k24_m30", "layout", 24, 30, 2, "qpp", mother=89),
 ]
 
+# Corner cases thin one row down to row_degree present columns. The 5/6 profile
+# for decoding leaves out a moderate number of entries instead.
+SPECS += [
+    irregular("k12_m28_irr", "k12_m28", row_degree=2),
+    irregular("k18_m36_irr", "k18_m36", row_degree=3),
+    irregular("k24_m44_irr", "k24_m44", row_degree=3),
+    irregular("k18_m64_irr", "k18_m64", absent=6),
+    irregular("layout_k24_m30_irr", "layout_k24_m30", row_degree=3),
+]
+
 
 # Code format
 
 class Table:
-    """One profile: K, M, offset and the 3 x K mother delays and rotations."""
+    """One profile: K, M, offset and the 3 x K mother delays and rotations (ABSENT for no edge)."""
 
-    def __init__(self, build, K, M, offset, mother, rotation):
+    def __init__(self, build, K, M, offset, mother, rotation, shift=0):
         self.build = build
         self.K = K
         self.M = M
         self.offset = offset
+        self.shift = shift
         self.mother = np.asarray(mother, dtype=np.int64)
         self.rotation = np.asarray(rotation, dtype=np.int64)
+        self.present = self.rotation != ABSENT
         self.Z, self.groups, self.max_modulus = BUILDS[build]
         self.delta = self.Z // K
         self.delay = self.mother % M
@@ -80,7 +108,7 @@ class Table:
 
     def words(self):
         words = [0] * WORDS
-        words[0] = 1 | KSEL[self.K] << 4 | self.M << 8 | self.offset << 16
+        words[0] = 1 | KSEL[self.K] << 4 | self.M << 8 | self.offset << 16 | self.shift << 20
         image = bytearray(4 * WORDS)
         for j, k in itertools.product(range(ROWS), range(self.K)):
             image[DELAY_BYTE + j * ENTRIES + k] = int(self.mother[j, k])
@@ -91,6 +119,22 @@ class Table:
             words[ROTATION_WORD + entry // 6] |= int(self.rotation[j, k]) << 5 * (entry % 6)
         return words
 
+    def without(self, entries):
+        """The same table with the entries (j, k) left out."""
+        rotation = self.rotation.copy()
+        for j, k in entries:
+            rotation[j, k] = ABSENT
+        return Table(self.build, self.K, self.M, self.offset, self.mother, rotation, self.shift)
+
+    def absent_entries(self):
+        return [(int(j), int(k)) for j, k in zip(*np.nonzero(~self.present))]
+
+    def column_degrees(self):
+        return self.present.sum(axis=0)
+
+    def row_degrees(self):
+        return self.present.sum(axis=1)
+
     def hex_text(self):
         return "".join(f"{word:08x}\n" for word in self.words())
 
@@ -99,11 +143,12 @@ class Table:
         K = {ksel: K for K, ksel in KSEL.items()}[words[0] >> 4 & 3]
         M = words[0] >> 8 & 0x7F
         offset = words[0] >> 16 & 7
+        shift = words[0] >> 20 & 7
         image = b"".join(word.to_bytes(4, "little") for word in words)
         mother = [[image[DELAY_BYTE + j * ENTRIES + k] for k in range(K)] for j in range(ROWS)]
         rotation = [[words[ROTATION_WORD + (j * ENTRIES + k) // 6] >> 5 * ((j * ENTRIES + k) % 6) & 31
                      for k in range(K)] for j in range(ROWS)]
-        table = cls(build, K, M, offset, mother, rotation)
+        table = cls(build, K, M, offset, mother, rotation, shift)
         table.enable = words[0] & 1
         return table
 
@@ -130,7 +175,7 @@ def rule_failures(table):
     failures = []
     K, M = table.K, table.M
     if (K not in KSEL or (table.build == "layout" and K == 18) or not 2 <= M <= table.max_modulus
-            or (table.rotation >= table.delta).any()):
+            or table.shift > MAX_SHIFT or ((table.rotation >= table.delta) & table.present).any()):
         failures.append(1)
         return failures
     e = table.delay
@@ -149,6 +194,12 @@ def rule_failures(table):
     banking = all(len(set(residue[:, k])) == ROWS for k in range(K))
     if not banking or ((e > 0) & (residue == 0)).any():
         failures.append(4)
+    if not all(table.present[i, p] for i, p in enumerate(table.parity)):
+        failures.append(5)
+    if (table.column_degrees() < 2).any():
+        failures.append(6)
+    if (table.row_degrees() < 2).any():
+        failures.append(7)
     return failures
 
 
@@ -281,7 +332,7 @@ def encode(table, N, S, info):
     lanes = np.arange(delta)
     for t in range(N):
         for i, p in enumerate(table.parity):
-            columns = [k for k in range(K) if k != p and t - e[i, k] >= 0]
+            columns = [k for k in range(K) if k != p and table.present[i, k] and t - e[i, k] >= 0]
             if columns:
                 gathered = v[t - e[i, columns][:, None], np.array(columns)[:, None],
                              (lanes[None, :] + r[i, columns][:, None]) % delta]
@@ -290,12 +341,15 @@ def encode(table, N, S, info):
 
 
 def check_positions(table, N):
-    """Symbol indices (slot * Z + symbol) of every check at slots 0..N-1; -1 marks a symbol before slot 0."""
+    """Symbol indices (slot * Z + symbol) of every check at slots 0..N-1.
+
+    -1 marks an absent entry or a symbol before slot 0.
+    """
     K, delta = table.K, table.delta
     t, j, d, k = np.meshgrid(np.arange(N), np.arange(ROWS), np.arange(delta), np.arange(K), indexing="ij")
     slot = t - table.delay[j, k]
     symbol = k * delta + (d + table.rotation[j, k]) % delta
-    return np.where(slot >= 0, slot * table.Z + symbol, -1).reshape(-1, K)
+    return np.where((slot >= 0) & table.present[j, k], slot * table.Z + symbol, -1).reshape(-1, K)
 
 
 def frame_weights(code, frames):
@@ -362,17 +416,21 @@ def frame_end_figures(table):
 
 def cycle_counts(table):
     """4-cycles and 6-cycles per slot of the unwrapped graph."""
-    e, r, delta = table.delay, table.rotation, table.delta
+    e, r, delta, present = table.delay, table.rotation, table.delta, table.present
     four = 0
     for a, b in ((0, 1), (0, 2), (1, 2)):
-        _, counts = np.unique(np.stack([e[a] - e[b], (r[a] - r[b]) % delta]), axis=1, return_counts=True)
+        both = present[a] & present[b]
+        _, counts = np.unique(np.stack([e[a, both] - e[b, both], (r[a, both] - r[b, both]) % delta]), axis=1,
+                              return_counts=True)
         four += int((counts * (counts - 1) // 2).sum())
     k = np.array(list(itertools.permutations(range(table.K), 3))).T
     six = 0
     for j in itertools.permutations(range(ROWS)):
         sums = [x[j[0], k[0]] - x[j[0], k[1]] + x[j[1], k[1]] - x[j[1], k[2]] + x[j[2], k[2]] - x[j[2], k[0]]
                 for x in (e, r)]
-        six += int(((sums[0] == 0) & (sums[1] % delta == 0)).sum())
+        edges = (present[j[0], k[0]] & present[j[0], k[1]] & present[j[1], k[1]] & present[j[1], k[2]]
+                 & present[j[2], k[2]] & present[j[2], k[0]])
+        six += int(((sums[0] == 0) & (sums[1] % delta == 0) & edges).sum())
     return four * delta, six // 6 * delta
 
 
@@ -551,6 +609,72 @@ def search(spec):
     return best
 
 
+# Irregular profiles
+
+THIN_TRIES = 24
+THIN_SHORTLIST = 8
+
+
+def thinning_score(table):
+    end = frame_end_figures(table)
+    _, six = cycle_counts(table)
+    return min(end["single"], end["pair"], FRAME_END_PREFERRED), -six, end["single"], end["pair"]
+
+
+def thinned(table):
+    """Whether some row keeps three present columns or fewer."""
+    return bool((table.row_degrees() <= 3).any())
+
+
+def frame_end_minimum(table):
+    return FRAME_END_THINNED if thinned(table) else FRAME_END_MINIMUM
+
+
+def thin_row(table, degree, rng):
+    """Leave every column of one row out except its parity column and degree - 1 others.
+
+    The kept columns never include both other parity columns, so at least one
+    parity column ends with degree 2.
+    """
+    best = None
+    for j in range(ROWS):
+        others = [k for k in range(table.K) if k != table.parity[j]]
+        other_parity = set(table.parity) - {table.parity[j]}
+        combinations = [kept for kept in itertools.combinations(others, degree - 1) if not other_parity <= set(kept)]
+        for n in sorted(rng.permutation(len(combinations))[:THIN_TRIES]):
+            kept = {table.parity[j], *combinations[n]}
+            candidate = table.without([(j, k) for k in range(table.K) if k not in kept])
+            key = thinning_score(candidate)
+            if best is None or key > best[0]:
+                best = (key, candidate)
+    return best[1]
+
+
+def thin_entries(table, count):
+    """Leave out count entries one at a time, evenly over the rows and at most one per column.
+
+    The first one comes from a parity column, which then has degree 2. Each step
+    scores the few entries whose removal leaves the fewest 6-cycles.
+    """
+    per_row = -(-count // ROWS)
+    for step in range(count):
+        columns, rows = table.column_degrees(), table.row_degrees()
+        shortlist = []
+        for j, k in itertools.product(range(ROWS), range(table.K)):
+            if (k == table.parity[j] or not table.present[j, k] or columns[k] < 3 or rows[j] <= table.K - per_row
+                    or (step == 0 and k not in table.parity)):
+                continue
+            shortlist.append((cycle_counts(table.without([(j, k)]))[1], j, k))
+        best = None
+        for _, j, k in sorted(shortlist)[:THIN_SHORTLIST]:
+            candidate = table.without([(j, k)])
+            key = thinning_score(candidate)
+            if best is None or key > best[0]:
+                best = (key, candidate)
+        table = best[1]
+    return table
+
+
 # Output
 
 def rate(K):
@@ -559,22 +683,29 @@ def rate(K):
 
 def build(spec):
     """Search a spec and check its table; raises when no table meets the rules and the frame-end rule."""
-    found = search(spec)
+    found = search(next(base for base in SPECS if base.name == spec.base) if spec.base else spec)
     if found is None:
         raise RuntimeError(f"{spec.name}: no table meets the rules")
     _, table, source = found
+    if spec.row_degree:
+        table = thin_row(table, spec.row_degree, np.random.default_rng(spec.seed))
+    elif spec.absent:
+        table = thin_entries(table, spec.absent)
+    if rule_failures(table):
+        raise RuntimeError(f"{spec.name}: fails rules {rule_failures(table)}")
     four, six = cycle_counts(table)
     end = frame_end_figures(table)
-    if min(end["single"], end["pair"]) < FRAME_END_MINIMUM or not end["mid_equal"]:
-        raise RuntimeError(f"{spec.name}: frame-end weights {end} below {FRAME_END_MINIMUM}")
+    if min(end["single"], end["pair"]) < frame_end_minimum(table) or not end["mid_equal"]:
+        raise RuntimeError(f"{spec.name}: frame-end weights {end} below {frame_end_minimum(table)}")
     beta = 12 if spec.source == "paper" else spec.K
     return table, source, beta, {"cycles4": four, "cycles6": six, **end}
 
 
 def manifest_text(rows):
-    lines = [f"# Generated by {COMMAND}; do not edit", "name\tbuild\tK\tM\toffset\tsource\tbeta\trate"]
+    lines = [f"# Generated by {COMMAND}; do not edit", "name\tbuild\tK\tM\toffset\tsource\tbeta\trate\tabsent"]
     for spec, (table, source, beta, _) in rows:
-        lines.append(f"{spec.name}\t{spec.build}\t{spec.K}\t{spec.M}\t{spec.offset}\t{source}\t{beta}\t{rate(spec.K)}")
+        lines.append(f"{spec.name}\t{spec.build}\t{spec.K}\t{spec.M}\t{spec.offset}\t{source}\t{beta}\t{rate(spec.K)}"
+                     f"\t{len(table.absent_entries())}")
     return "\n".join(lines) + "\n"
 
 
@@ -586,14 +717,15 @@ def read_manifest(path=OUT_DIR / "manifest.tsv"):
 
 def build_all(out_dir, names=None):
     rows = []
-    print("name              K   M  offset  end single  end pair  early single  4-cycles  6-cycles")
+    print("name                K   M  offset  absent  end single  end pair  early single  4-cycles  6-cycles")
     for spec in SPECS:
         if names and spec.name not in names:
             continue
         result = build(spec)
         rows.append((spec, result))
         fig = result[3]
-        print(f"{spec.name:<16}  {spec.K:>2}  {spec.M:>2}  {spec.offset:>6}  {fig['single']:>10}  {fig['pair']:>8}"
+        absent = len(result[0].absent_entries())
+        print(f"{spec.name:<18}  {spec.K:>2}  {spec.M:>2}  {spec.offset:>6}  {absent:>6}  {fig['single']:>10}  {fig['pair']:>8}"
               f"  {fig['early']:>12}  {fig['cycles4']:>8}  {fig['cycles6']:>8}", flush=True)
     out_dir.mkdir(parents=True, exist_ok=True)
     for spec, (table, _, _, _) in rows:

@@ -107,12 +107,91 @@ def check_generator(row, table, N, S, encoder):
     check(f"{name} galois", not product.any() and rank == len(rows), f"H G^T over {len(rows)} rows, rank {rank}")
 
 
+def parity_check_matrix(table, N):
+    """Dense H of the checks at slots 0..N-1, one row per check (slot, row, lane), built entry by entry."""
+    H = np.zeros((N * hp.ROWS * table.delta, N * table.Z), dtype=np.uint8)
+    for x, j, d in np.ndindex(N, hp.ROWS, table.delta):
+        check_index = (x * hp.ROWS + j) * table.delta + d
+        for k in range(table.K):
+            y = x - table.delay[j, k]
+            if table.rotation[j, k] != hp.ABSENT and y >= 0:
+                H[check_index, y * table.Z + k * table.delta + (d + table.rotation[j, k]) % table.delta] = 1
+    return GF2(H)
+
+
+def check_irregular(row, table):
+    name = row["name"]
+    absent = table.absent_entries()
+    check(f"{name} absent", len(absent) == int(row["absent"]) > 0, f"{len(absent)} entries {absent}")
+
+    # Degrees the test profiles must show
+    columns, rows = table.column_degrees(), table.row_degrees()
+    short_parity = [p for p in table.parity if columns[p] == 2]
+    check(f"{name} parity degree", short_parity and all(table.present[i, p] for i, p in enumerate(table.parity)),
+          f"parity columns of degree 2: {short_parity}")
+    check(f"{name} degrees", columns.min() >= 2 and rows.min() >= 2,
+          f"columns {''.join(str(x) for x in columns)}, rows {' '.join(str(x) for x in rows)}")
+
+    # The code of an independent dense H in galois, over every generator row of a short frame
+    N = table.M + 8
+    D = N - (table.M - 1)
+    B = D * table.k_slot
+    H = parity_check_matrix(table, N)
+    code = hp.encode(table, N, 0, hp.unit_info(range(B), B)).reshape(N * table.Z, -1)
+    generator = GF2(unpack(code, np.arange(B)))
+    product = generator @ H.T
+    parity = np.array([t * table.Z + p * table.delta + lane for t in range(N) for p in table.parity
+                       for lane in range(table.delta)])
+    rank = np.linalg.matrix_rank(H[:, parity])
+    check(f"{name} N={N} galois H", not product.any() and rank == H.shape[0],
+          f"H G^T over all {B} rows, parity part of H has rank {rank} of {H.shape[0]}")
+
+    # Degrees of H itself, away from the frame's start and end
+    memory = int(table.delay.max())
+    weights = np.asarray(H, dtype=np.int64)
+    check_weights = weights.sum(axis=1).reshape(N, hp.ROWS, table.delta)[memory:]
+    symbol_weights = weights.sum(axis=0).reshape(N, table.K, table.delta)[:N - memory]
+    check(f"{name} H degrees", (check_weights == rows[None, :, None]).all()
+          and (symbol_weights == columns[None, :, None]).all(), "row and column weights of H match the table")
+
+
+def check_rule_numbers(row, table):
+    """Rules 1 and 5 to 7 are reported alone for a table broken on purpose."""
+    whole = table.without([])
+    whole.rotation[~table.present] = 0
+    whole.present[:] = True
+    j = 1
+    k = next(k for k in range(table.K) if k not in table.parity)
+    broken = {
+        1: whole.without([]),
+        5: whole.without([(0, table.parity[0])]),
+        6: whole.without([(0, k), (2, k)]),
+        7: whole.without([(j, column) for column in range(table.K) if column != table.parity[j]]),
+    }
+    broken[1].rotation[j, k] = table.delta
+    found = {number: hp.rule_failures(copy) for number, copy in broken.items()}
+    check(f"{row['name']} rule numbers", all(found[number] == [number] for number in found), f"{found}")
+
+
+def check_coverage(tables):
+    """Irregular profiles of the builds: a thinned row at each K, and one 5/6 profile for decoding."""
+    thinned = {(row["build"], table.K) for row, table in tables if hp.thinned(table)}
+    wanted = {("full", 12), ("full", 18), ("full", 24)}
+    layout = {K for build, K in thinned if build == "layout"}
+    check("thinned rows", wanted <= thinned and bool(layout),
+          f"full K {sorted(K for build, K in thinned if build == 'full')}, layout K {sorted(layout)}")
+    decoding = [row["name"] for row, table in tables
+                if row["build"] == "full" and table.K == 18 and table.absent_entries() and not hp.thinned(table)]
+    check("irregular 5/6", bool(decoding), " ".join(decoding))
+
+
 def check_frame_end(row, table):
     end = hp.frame_end_figures(table)
     four, six = hp.cycle_counts(table)
     name = row["name"]
-    check(f"{name} frame end", min(end["single"], end["pair"]) >= hp.FRAME_END_MINIMUM,
-          f"single {end['single']}, pair {end['pair']}, minimum {hp.FRAME_END_MINIMUM}")
+    minimum = hp.frame_end_minimum(table)
+    check(f"{name} frame end", min(end["single"], end["pair"]) >= minimum,
+          f"single {end['single']}, pair {end['pair']}, minimum {minimum}")
     check(f"{name} mid-frame", end["mid_equal"], "frame-end weights equal the mid-frame codeword cut at the same distance")
     print(f"      {name}: 4-cycles {four}, 6-cycles {six} per slot")
 
@@ -151,8 +230,13 @@ def main():
     for row, table in tables:
         check_table(row, table)
         check_frame_end(row, table)
+        check_rule_numbers(row, table)
+        if int(row["absent"]):
+            check_irregular(row, table)
         for S in (0, table.k_slot + 5):
             check_generator(row, table, 2 * table.M + 8, S, args.encoder)
+    if not args.profiles:
+        check_coverage(tables)
     if not args.no_regenerate and not args.profiles:
         regenerate()
 
