@@ -32,6 +32,12 @@ class Decoder:
         self.stages = stages
         self.forced = code.forced(length, shorten)
 
+        # An absent entry reads the known zero symbol and is never written back. Its magnitude and
+        # message are also cleared, so that it has no edge at all rather than a very reliable one.
+        self.present = None
+        if not code.edge_present.all():
+            self.present = code.edge_present.astype(REAL)[:, None]
+
         symbols = code.symbols
         known = length * symbols
         flat_forced = np.append(self.forced.ravel(), True)
@@ -39,7 +45,7 @@ class Decoder:
         self.write = []
         for x in range(length):
             slot = x - code.edge_delay
-            index = np.where(slot >= 0, slot * symbols + code.edge_symbol, known)
+            index = np.where((slot >= 0) & code.edge_present, slot * symbols + code.edge_symbol, known)
             self.read.append(index)
             self.write.append(np.flatnonzero(~flat_forced[index]))
 
@@ -64,7 +70,10 @@ class Decoder:
                 write = self.write[x]
                 incoming = posterior[read] - messages[x]
 
-                magnitude = phi(np.abs(incoming)).reshape(checks, -1, frames)
+                magnitude = phi(np.abs(incoming))
+                if self.present is not None:
+                    magnitude *= self.present
+                magnitude = magnitude.reshape(checks, -1, frames)
                 negative = (incoming < 0).reshape(checks, -1, frames)
                 total = magnitude.sum(axis=1, keepdims=True)
                 parity = np.logical_xor.reduce(negative, axis=1, keepdims=True)
@@ -72,6 +81,8 @@ class Decoder:
                 outgoing = phi(total - magnitude)
                 outgoing *= REAL(1.0) - REAL(2.0) * (parity ^ negative)
                 outgoing = outgoing.reshape(edges, frames)
+                if self.present is not None:
+                    outgoing *= self.present
                 messages[x] = outgoing
                 posterior[read[write]] = incoming[write] + outgoing[write]
 

@@ -6,6 +6,7 @@ import numpy as np
 
 ROWS = 3
 MAX_COLUMNS = 24
+ABSENT = 31
 
 
 @dataclass(frozen=True)
@@ -50,6 +51,9 @@ class Code:
                 self.delay[j, k] = image[4 + entry] % self.modulus
                 self.rotation[j, k] = (words[19 + entry // 6] >> (5 * (entry % 6))) & 0x1F
 
+        self.present = self.rotation != ABSENT
+        self.rotation[~self.present] = 0
+
         groups = build.lane_groups
         self.parity = [self.columns // groups * (groups - 2 + i) - 1 for i in range(ROWS)]
         parity_symbol = np.zeros(self.symbols, dtype=bool)
@@ -61,6 +65,7 @@ class Code:
         j, d, k = np.meshgrid(np.arange(ROWS), np.arange(self.delta), np.arange(self.columns), indexing="ij")
         self.edge_delay = self.delay[j, k].ravel()
         self.edge_symbol = (k * self.delta + (d + self.rotation[j, k]) % self.delta).ravel()
+        self.edge_present = self.present[j, k].ravel()
         self.checks_per_slot = ROWS * self.delta
 
     def user_bits(self, length, shorten):
