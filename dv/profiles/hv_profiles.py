@@ -80,7 +80,7 @@ SPECS += [
     irregular("k12_m28_irr", "k12_m28", row_degree=2),
     irregular("k18_m36_irr", "k18_m36", row_degree=3),
     irregular("k24_m44_irr", "k24_m44", row_degree=3),
-    irregular("k18_m64_irr", "k18_m64", absent=6),
+    irregular("k18_m64_irr", "k18_m64", absent=3),
     irregular("layout_k24_m30_irr", "layout_k24_m30", row_degree=3),
 ]
 
