@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Eb/N0 gap at FER 1e-2 between the fixed-point model and floating-point belief propagation."""
+"""Eb/N0 gap at FER 1e-2 between the fixed-point model and floating-point belief propagation, for the
+regular and the irregular 5/6 profile."""
 
 import argparse
 import glob
@@ -17,18 +18,32 @@ from hv_code import Code, read_words
 TARGET_FER = 1e-2
 REFERENCE_FER = 1e-1
 ALLOWED_GAP_DB = 0.3
+IRREGULAR_POINTS = "2.5:3.3:0.1"
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
 
-def default_profile():
-    """The enabled K = 18 image with the largest memory, or our own when there is none."""
-    best, best_modulus = os.path.join(ROOT, "dv/tests/cases/model/k18.hex"), 0
+def largest_k18(fallback, irregular):
+    """The enabled K = 18 image with the largest memory, regular or irregular without a thinned row."""
+    best, best_modulus = fallback, 0
     for path in sorted(glob.glob(os.path.join(ROOT, "dv/tests/cases/profiles/*.hex"))):
-        config = read_words(path)[0]
+        words = read_words(path)
+        config = words[0]
         modulus = (config >> 8) & 0x7F
-        if config & 1 and (config >> 4) & 3 == 2 and modulus > best_modulus:
+        if not config & 1 or (config >> 4) & 3 != 2 or modulus <= best_modulus:
+            continue
+        present = Code(words).present
+        if present.all() != irregular and present.sum(axis=1).min() > 3:
             best, best_modulus = path, modulus
     return best
+
+
+def default_profile():
+    """The regular one, or our own when there is none."""
+    return largest_k18(os.path.join(ROOT, "dv/tests/cases/model/k18.hex"), irregular=False)
+
+
+def default_irregular():
+    return largest_k18(None, irregular=True)
 
 
 def parse_points(text):
@@ -108,21 +123,10 @@ def crossing(points, errors, frames, target=TARGET_FER):
     return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--harness", default=os.path.join(ROOT, "build/model/hv_harness"))
-    parser.add_argument("--profile", default=default_profile())
-    parser.add_argument("--length", type=int, default=128)
-    parser.add_argument("--shorten", type=int, default=0)
-    parser.add_argument("--ebn0", default="2.3:2.9:0.1", help="FIRST:LAST:STEP or E1,E2,... in dB")
-    parser.add_argument("--frames", type=int, default=1000)
-    parser.add_argument("--batch", type=int, default=250)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=2)
-    args = parser.parse_args()
-
+def measure(args, profile, points):
+    """Error counts of both decoders on one profile and the crossings of FER 1e-2."""
+    args = argparse.Namespace(**{**vars(args), "profile": profile})
     code = Code(read_words(args.profile))
-    points = parse_points(args.ebn0)
     print(f"profile {os.path.relpath(args.profile, ROOT)}: K {code.columns}, M {code.modulus}, "
           f"offset {code.offset}, N {args.length}, S {args.shorten}, {args.frames} frames per point, "
           f"seed {args.seed}")
@@ -135,11 +139,11 @@ def main():
         print(f"{point:8.3f} {model_count:13d} {model_count / args.frames:10.3e} {bp_count:10d} "
               f"{bp_count / args.frames:10.3e}")
 
-    model_point = crossing(points, model, args.frames)
-    bp_point = crossing(points, bp, args.frames)
-    if model_point is None or bp_point is None:
+    result = {"points": points, "model": model, "bp": bp, "model_point": crossing(points, model, args.frames),
+              "bp_point": crossing(points, bp, args.frames), "passed": False}
+    if result["model_point"] is None or result["bp_point"] is None:
         print(f"FER {TARGET_FER:g} is not crossed inside the Eb/N0 points for both decoders: move --ebn0")
-        return 1
+        return result
 
     # The waterfall at FER 1e-1 is printed for reference only
     model_reference = crossing(points, model, args.frames, REFERENCE_FER)
@@ -148,11 +152,58 @@ def main():
         print(f"Eb/N0 at FER {REFERENCE_FER:g}: model {model_reference:.3f} dB, belief propagation "
               f"{bp_reference:.3f} dB, gap {model_reference - bp_reference:.3f} dB")
 
-    gap = model_point - bp_point
-    verdict = "PASS" if gap <= ALLOWED_GAP_DB else "FAIL"
-    print(f"Eb/N0 at FER {TARGET_FER:g}: model {model_point:.3f} dB, belief propagation {bp_point:.3f} dB")
-    print(f"gap {gap:.3f} dB, limit {ALLOWED_GAP_DB} dB: {verdict}")
-    return 0 if verdict == "PASS" else 1
+    gap = result["model_point"] - result["bp_point"]
+    result["passed"] = gap <= ALLOWED_GAP_DB
+    print(f"Eb/N0 at FER {TARGET_FER:g}: model {result['model_point']:.3f} dB, belief propagation "
+          f"{result['bp_point']:.3f} dB")
+    print(f"gap {gap:.3f} dB, limit {ALLOWED_GAP_DB} dB: {'PASS' if result['passed'] else 'FAIL'}")
+    return result
+
+
+def compare(regular, irregular, frames):
+    """FER of the irregular profile against the regular one, with no target."""
+    print("irregular against regular profile")
+    print(f"{'ebn0_db':>8} {'model_fer':>10} {'irr_model':>10} {'bp_fer':>10} {'irr_bp':>10}")
+    for point in sorted(set(regular["points"]) | set(irregular["points"])):
+        figures = []
+        for decoder in ("model", "bp"):
+            for result in (regular, irregular):
+                if point in result["points"]:
+                    figures.append(f"{result[decoder][result['points'].index(point)] / frames:10.3e}")
+                else:
+                    figures.append(f"{'-':>10}")
+        print(f"{point:8.3f} {' '.join(figures)}")
+    for decoder, name in (("model", "model"), ("bp", "belief propagation")):
+        if regular[f"{decoder}_point"] is not None and irregular[f"{decoder}_point"] is not None:
+            loss = irregular[f"{decoder}_point"] - regular[f"{decoder}_point"]
+            print(f"Eb/N0 at FER {TARGET_FER:g}, {name}: irregular {irregular[f'{decoder}_point']:.3f} dB, "
+                  f"regular {regular[f'{decoder}_point']:.3f} dB, difference {loss:+.3f} dB")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--harness", default=os.path.join(ROOT, "build/model/hv_harness"))
+    parser.add_argument("--profile", default=default_profile())
+    parser.add_argument("--irregular", default=default_irregular(), help="irregular 5/6 profile")
+    parser.add_argument("--length", type=int, default=128)
+    parser.add_argument("--shorten", type=int, default=0)
+    parser.add_argument("--ebn0", default="2.3:2.9:0.1", help="FIRST:LAST:STEP or E1,E2,... in dB")
+    parser.add_argument("--irregular-ebn0", default=IRREGULAR_POINTS, help="the same for the irregular profile")
+    parser.add_argument("--frames", type=int, default=1000)
+    parser.add_argument("--batch", type=int, default=250)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    if args.irregular is None:
+        print("no irregular K = 18 profile in dv/tests/cases/profiles: give --irregular")
+        return 1
+
+    regular = measure(args, args.profile, parse_points(args.ebn0))
+    print()
+    irregular = measure(args, args.irregular, parse_points(args.irregular_ebn0))
+    print()
+    compare(regular, irregular, args.frames)
+    return 0 if regular["passed"] and irregular["passed"] else 1
 
 
 if __name__ == "__main__":

@@ -75,7 +75,7 @@ SPECS = [
 ]
 
 # Corner cases thin one row down to row_degree present columns. The 5/6 profile
-# for decoding leaves out a moderate number of entries instead.
+# for decoding leaves out a few entries instead.
 SPECS += [
     irregular("k12_m28_irr", "k12_m28", row_degree=2),
     irregular("k18_m36_irr", "k18_m36", row_degree=3),

@@ -157,9 +157,8 @@ def check_irregular(row, table):
 
 def check_rule_numbers(row, table):
     """Rules 1 and 5 to 7 are reported alone for a table broken on purpose."""
-    whole = table.without([])
-    whole.rotation[~table.present] = 0
-    whole.present[:] = True
+    whole = hp.Table(table.build, table.K, table.M, table.offset, table.mother,
+                     np.where(table.present, table.rotation, 0), table.shift)
     j = 1
     k = next(k for k in range(table.K) if k not in table.parity)
     broken = {
