@@ -2,8 +2,9 @@
 // Once no descriptor carries the bank's stamp we read its 256 words in order, one per cycle
 // whenever the APB side leaves the RAM read port free. Delay words pass a restoring remainder
 // pipeline and each profile is assembled in a staging register, which is copied into the
-// compiled store at the profile's last word if the profile passes. The first enabled profile
-// that breaks a rule ends the commit and names its lowest failing rule.
+// compiled store at the profile's last word if the profile passes. The degree rules need every
+// rotation of the profile, so we check them from the staging register at that last word. The
+// first enabled profile that breaks a rule ends the commit and names its lowest failing rule.
 module hv_commit
   import hv_pkg::*;
 #(
@@ -60,11 +61,15 @@ module hv_commit
   localparam int unsigned CFG_SOFT_SHIFT_LSB = 20;
 
   // Rules, numbered from 1 in the status
-  localparam int unsigned RULES = 4;
+  localparam int unsigned RULES = 7;
   localparam int unsigned RULE_SUPPORTED = 0;
   localparam int unsigned RULE_PARITY = 1;
   localparam int unsigned RULE_SPACING = 2;
   localparam int unsigned RULE_BANKING = 3;
+  localparam int unsigned RULE_PARITY_PRESENT = 4;
+  localparam int unsigned RULE_COLUMN_DEGREE = 5;
+  localparam int unsigned RULE_ROW_DEGREE = 6;
+  localparam int unsigned MIN_DEGREE = 2;
 
   // Restoring remainder pipeline
   localparam int unsigned REDUCE_STAGES = 4;
@@ -192,6 +197,10 @@ module hv_commit
   logic enable_q;
   rule_flags_t flags_q;
   rule_flags_t flags_d;
+  rule_flags_t profile_flags;
+  rule_flags_t degree_fail;
+  logic [MAX_COLUMNS-1:0] degree_used_q;
+  logic [ROWS-1:0][MAX_COLUMNS-1:0] degree_parity_q;
   logic cfg_fail;
   logic rotation_fail;
   logic profile_fail;
@@ -264,6 +273,8 @@ module hv_commit
       staged_modulus_q <= read_data[CFG_MODULUS_LSB+:MODULUS_W];
       staged_offset_q <= read_data[CFG_OFFSET_LSB+:OFFSET_W];
       staged_soft_shift_q <= read_data[CFG_SOFT_SHIFT_LSB+:SOFT_SHIFT_W];
+      degree_used_q <= COLUMNS_USED[read_data[CFG_KSEL_LSB+:2]];
+      degree_parity_q <= PARITY_COLUMNS[read_data[CFG_KSEL_LSB+:2]];
     end
   end
 
@@ -302,14 +313,17 @@ module hv_commit
     end
   end
 
+  // The absent marker is not a rotation, so only the fields of present entries are bounded.
   always_comb begin
     logic [MAX_COLUMNS-1:0] used;
     logic [DELTA_W-1:0] delta;
     logic [ROTATIONS_PER_WORD-1:0] too_large;
+    rotation_t rotation;
     used  = COLUMNS_USED[staged_ksel_q];
     delta = DELTAS[staged_ksel_q];
     for (int field = 0; field < ROTATIONS_PER_WORD; field++) begin
-      too_large[field] = DELTA_W'(read_data[field*ROT_W+:ROT_W]) >= delta;
+      rotation = read_data[field*ROT_W+:ROT_W];
+      too_large[field] = entry_present(rotation) && DELTA_W'(rotation) >= delta;
     end
     rotation_fail = 1'b0;
     for (int row = 0; row < ROWS; row++) begin
@@ -449,6 +463,35 @@ module hv_commit
     end
   end
 
+  // Degree rules on the staged rotations. The last rotation word comes ahead of the unused last
+  // word, so the whole profile is staged when its last word arrives. These rules decide the store
+  // write at that word, so their column masks have registers of their own, away from the heavily
+  // loaded K decode of the staging.
+  always_comb begin
+    logic [ROWS-1:0][MAX_COLUMNS-1:0] present;
+    logic [ROWS-1:0] column_present;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int column = 0; column < MAX_COLUMNS; column++) begin
+        present[row][column] = degree_used_q[column] &&
+            entry_present(staged_rotation_q[row][column]);
+      end
+    end
+
+    degree_fail = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      if ((degree_parity_q[row] & ~present[row]) != '0) begin
+        degree_fail[RULE_PARITY_PRESENT] = 1'b1;
+      end
+      if ($countones(present[row]) < MIN_DEGREE) degree_fail[RULE_ROW_DEGREE] = 1'b1;
+    end
+    for (int column = 0; column < MAX_COLUMNS; column++) begin
+      for (int row = 0; row < ROWS; row++) column_present[row] = present[row][column];
+      if (degree_used_q[column] && $countones(column_present) < MIN_DEGREE) begin
+        degree_fail[RULE_COLUMN_DEGREE] = 1'b1;
+      end
+    end
+  end
+
   // Sticky rule flags of the profile in the walk
   always_comb begin
     flags_d = flags_q;
@@ -465,7 +508,8 @@ module hv_commit
 
   // Profile result. A passing profile goes straight into the committed bank's store: no
   // descriptor carries that bank, and a refused commit leaves entries that nothing looks up.
-  assign profile_fail = enable_q && flags_q != '0;
+  assign profile_flags = flags_q | degree_fail;
+  assign profile_fail = enable_q && profile_flags != '0;
   assign done = profile_end && (profile_fail || data_profile_q == PROFILE_W'(PROFILES - 1));
   assign success = !profile_fail;
   assign error_profile = data_profile_q;
@@ -473,7 +517,7 @@ module hv_commit
   always_comb begin
     error_rule = '0;
     for (int rule = RULES - 1; rule >= 0; rule--) begin
-      if (flags_q[rule]) error_rule = RULE_W'(rule + 1);
+      if (profile_flags[rule]) error_rule = RULE_W'(rule + 1);
     end
   end
 
