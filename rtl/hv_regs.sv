@@ -93,6 +93,7 @@ module hv_regs
 
   // Identification
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
+  localparam bit ABSENT_ENTRIES = 1'b1;
 
   function automatic logic [KSELS-1:0] supported_columns();
     logic [KSELS-1:0] supported;
@@ -101,7 +102,8 @@ module hv_regs
   endfunction
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
-    4'd0,
+    3'd0,
+    ABSENT_ENTRIES,
     supported_columns(),
     SOFT_EN,
     SHORTENING_EN,

@@ -27,9 +27,9 @@ module tb_regs;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h0FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] OPTION_BITS = 32'h00F0_0000;
   localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
