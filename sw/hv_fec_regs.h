@@ -41,6 +41,7 @@
 #define HV_FEC_BUILD_SOFT_OUTPUT 0x00800000u
 #define HV_FEC_BUILD_SUPPORTED_K_SHIFT 24
 #define HV_FEC_BUILD_SUPPORTED_K_MASK 0x0F000000u
+#define HV_FEC_BUILD_ABSENT_ENTRIES 0x10000000u
 
 /* CTRL */
 #define HV_FEC_CTRL_COMMIT 0x00000001u
@@ -61,6 +62,9 @@
 #define HV_FEC_RULE_PARITY 2u
 #define HV_FEC_RULE_SPACING 3u
 #define HV_FEC_RULE_BANKING 4u
+#define HV_FEC_RULE_PARITY_PRESENT 5u
+#define HV_FEC_RULE_COLUMN_DEGREE 6u
+#define HV_FEC_RULE_ROW_DEGREE 7u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define HV_FEC_IRQ_COMMIT_DONE 0x00000001u
@@ -114,6 +118,7 @@
 /* Delay byte and rotation field */
 #define HV_FEC_DELAY_MASK 0xFFu
 #define HV_FEC_ROTATION_MASK 0x1Fu
+#define HV_FEC_ROTATION_ABSENT 0x1Fu
 
 /* Byte offset of a profile word from the start of the register space */
 static inline uint32_t hv_fec_table_offset(unsigned bank, unsigned profile, unsigned word)
