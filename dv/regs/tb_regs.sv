@@ -28,10 +28,11 @@ module tb_regs;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
   localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1B0C_1F30;
 `else
   localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1F0C_3F90;
 `endif
-  localparam logic [APB_DATA_W-1:0] OPTION_BITS = 32'h00F0_0000;
   localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
   localparam logic [APB_DATA_W-1:0] CTRL_CLEAR_COUNTERS = 32'h2;
   localparam logic [APB_DATA_W-1:0] STATUS_ACTIVE_BANK = 32'h1;
@@ -59,6 +60,17 @@ module tb_regs;
   localparam int unsigned SECOND_DELAY = 26;
   localparam int unsigned THIRD_DELAY = 39;
   localparam int unsigned INFO_COLUMN = 2;
+
+  // Irregular profiles
+  localparam int unsigned ABSENT = 31;
+  localparam int unsigned MIN_SPACING = 12;
+  localparam int unsigned MIN_DEGREE = 2;
+  localparam int unsigned RULE_SUPPORTED = 1;
+  localparam int unsigned RULE_BANKING = 4;
+  localparam int unsigned RULE_PARITY_PRESENT = 5;
+  localparam int unsigned RULE_COLUMN_DEGREE = 6;
+  localparam int unsigned RULE_ROW_DEGREE = 7;
+  localparam int unsigned RANDOM_COMMITS = 24;
 
   typedef struct {
     bit enable;
@@ -344,6 +356,126 @@ module tb_regs;
     return image;
   endfunction
 
+  // K of profile p in the irregular tests: every K of the build in turn
+  function automatic int irregular_ksel(int profile);
+    return supported(profile % 4) ? profile % 4 : 3;
+  endfunction
+
+  // Every other information column and parity column 1 lose one entry
+  function automatic profile_image_t irregular_profile(int ksel, int offset, int variant);
+    profile_image_t image;
+    image = legal_profile(ksel, 29, offset, variant);
+    for (int k = 0; k < columns_of_ksel(ksel); k++) begin
+      if (parity_row_of(ksel, k) < 0 && k % 2 == variant % 2) begin
+        image.rotation[(k+variant)%ROWS][k] = ABSENT;
+      end
+    end
+    image.rotation[2][parity_of(ksel, 1)] = ABSENT;
+    return image;
+  endfunction
+
+  // Check row `row` keeps only column 0 and its own parity column
+  function automatic profile_image_t sparse_row_profile(int ksel, int offset, int variant, int row);
+    profile_image_t image;
+    image = legal_profile(ksel, 29, offset, variant);
+    for (int k = 1; k < columns_of_ksel(ksel); k++) begin
+      if (k != parity_of(ksel, row)) image.rotation[row][k] = ABSENT;
+    end
+    return image;
+  endfunction
+
+  // The first rule that an enabled profile breaks, or 0, checked as the specification states them
+  function automatic int first_failing_rule(profile_image_t image);
+    int columns;
+    int parity;
+    int difference;
+    int present;
+    int delay[ROWS][MAX_COLUMNS];
+    if (!image.enable) return 0;
+
+    // Rule 1
+    if (!supported(
+            image.ksel
+        ) || image.modulus < 2 || image.modulus > MAX_MEMORY + 1 ||
+            image.soft_shift > MAX_SOFT_SHIFT) begin
+      return 1;
+    end
+    columns = columns_of_ksel(image.ksel);
+    for (int j = 0; j < ROWS; j++) begin
+      for (int k = 0; k < columns; k++) begin
+        if (image.rotation[j][k] >= delta_of_ksel(
+                image.ksel
+            ) && image.rotation[j][k] != ABSENT) begin
+          return 1;
+        end
+        delay[j][k] = image.mother[j][k] % image.modulus;
+      end
+    end
+
+    // Rule 2
+    for (int i = 0; i < ROWS; i++) begin
+      parity = parity_of(image.ksel, i);
+      for (int j = 0; j < ROWS; j++) begin
+        if ((j == i) != (delay[j][parity] == 0)) return 2;
+      end
+    end
+
+    // Rule 3
+    for (int k = 0; k < columns; k++) begin
+      for (int j = 0; j < ROWS; j++) begin
+        if (delay[j][k] != 0 && delay[j][k] < MIN_SPACING) return 3;
+        for (int other = j + 1; other < ROWS; other++) begin
+          difference = delay[j][k] > delay[other][k] ? delay[j][k] - delay[other][k]
+              : delay[other][k] - delay[j][k];
+          if (delay[j][k] != 0 && delay[other][k] != 0 && difference < MIN_SPACING) return 3;
+        end
+      end
+    end
+
+    // Rule 4
+    for (int k = 0; k < columns; k++) begin
+      for (int j = 0; j < ROWS; j++) begin
+        if (delay[j][k] % 4 == 0 && delay[j][k] != 0) return 4;
+        for (int other = j + 1; other < ROWS; other++) begin
+          if (delay[j][k] % 4 == delay[other][k] % 4) return 4;
+        end
+      end
+    end
+
+    // Rule 5
+    for (int i = 0; i < ROWS; i++) begin
+      if (image.rotation[i][parity_of(image.ksel, i)] == ABSENT) return 5;
+    end
+
+    // Rule 6
+    for (int k = 0; k < columns; k++) begin
+      present = 0;
+      for (int j = 0; j < ROWS; j++) present += int'(image.rotation[j][k] != ABSENT);
+      if (present < MIN_DEGREE) return 6;
+    end
+
+    // Rule 7
+    for (int j = 0; j < ROWS; j++) begin
+      present = 0;
+      for (int k = 0; k < columns; k++) present += int'(image.rotation[j][k] != ABSENT);
+      if (present < MIN_DEGREE) return 7;
+    end
+    return 0;
+  endfunction
+
+  // Lowest enabled profile of a bank that breaks a rule, and its rule; rule 0 when all pass
+  function automatic void bank_verdict(bank_image_t images, output int profile, output int rule);
+    profile = 0;
+    rule = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      rule = first_failing_rule(images[p]);
+      if (rule != 0) begin
+        profile = p;
+        return;
+      end
+    end
+  endfunction
+
   function automatic logic [APB_DATA_W-1:0] image_word(profile_image_t image, int word);
     logic [APB_DATA_W-1:0] value;
     int entry;
@@ -373,6 +505,17 @@ module tb_regs;
   task automatic write_bank(int bank, bank_image_t images);
     for (int p = 0; p < PROFILES; p++) begin
       for (int w = 0; w < PROFILE_WORDS; w++) write_table(bank, p, w, image_word(images[p], w));
+    end
+  endtask
+
+  // Writes only the words that differ from what the bank holds
+  task automatic update_bank(int bank, bank_image_t images);
+    logic [APB_DATA_W-1:0] value;
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int w = 0; w < PROFILE_WORDS; w++) begin
+        value = image_word(images[p], w);
+        if (shadow[bank][p][w] !== value) write_table(bank, p, w, value);
+      end
     end
   endtask
 
@@ -461,6 +604,22 @@ module tb_regs;
     expect_word(ADDR_IRQ_STATUS, '0);
   endtask
 
+  // Commit of a bank whose verdict the test states, once the rules agree with it
+  task automatic expect_verdict(int bank, bank_image_t images, int profile, int rule);
+    int model_profile;
+    int model_rule;
+    bank_verdict(images, model_profile, model_rule);
+    check(model_profile == profile && model_rule == rule, $sformatf(
+          "test bank breaks rule %0d in profile %0d, not rule %0d in profile %0d",
+          model_rule,
+          model_profile,
+          rule,
+          profile
+          ));
+    update_bank(bank, images);
+    expect_commit(profile, rule, rule == 0 ? bank : 1 - bank);
+  endtask
+
   // Events
   task automatic pulse(event_t dec_event, event_t enc_event, int ones, int zeros);
     @(negedge clk);
@@ -528,7 +687,7 @@ module tb_regs;
     expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
     for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0);
     expect_word(ADDR_ID, ID_VALUE, 0, MINIMAL);
-    expect_word(ADDR_BUILD, BUILD_ALL_OPTIONS & ~OPTION_BITS, 0, MINIMAL);
+    expect_word(ADDR_BUILD, BUILD_NO_OPTIONS, 0, MINIMAL);
     expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, 0, MINIMAL);
     check(dec_bank.active == 0 && enc_bank.active == 0, "bank 0 not active after reset");
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -866,6 +1025,178 @@ module tb_regs;
     write_word(ADDR_IRQ_STATUS, IRQ_ALL);
   endtask
 
+  // Bank 1 is active, so the refused commits write bank 0
+  task automatic test_irregular_rules();
+    bank_image_t base;
+    bank_image_t images;
+    int ksel;
+    int column;
+    for (int p = 0; p < PROFILES; p++) base[p] = legal_profile(irregular_ksel(p), 29, p, p);
+
+    // Rule 1 still bounds a present entry's rotation from delta up to 30 at every K, next to an
+    // absent entry of the same row
+    for (int p = 0; p < PROFILES; p++) begin
+      images = base;
+      ksel = irregular_ksel(p);
+      column = (5 * p + 1) % columns_of_ksel(ksel);
+      images[p].rotation[p%ROWS][column] = p < 4 ? delta_of_ksel(ksel) : ABSENT - 1;
+      images[p].rotation[p%ROWS][(column+1)%columns_of_ksel(ksel)] = ABSENT;
+      expect_verdict(0, images, p, RULE_SUPPORTED);
+    end
+
+    // Rule 5: each parity entry left out in turn
+    for (int i = 0; i < ROWS; i++) begin
+      images = base;
+      images[2*i+1].rotation[i][parity_of(images[2*i+1].ksel, i)] = ABSENT;
+      expect_verdict(0, images, 2 * i + 1, RULE_PARITY_PRESENT);
+    end
+
+    // Rule 6: an information column with one entry, a parity column with only its own, and a
+    // column with none
+    images = base;
+    images[0].rotation[0][INFO_COLUMN] = ABSENT;
+    images[0].rotation[1][INFO_COLUMN] = ABSENT;
+    expect_verdict(0, images, 0, RULE_COLUMN_DEGREE);
+
+    images = base;
+    images[3].rotation[0][parity_of(images[3].ksel, 2)] = ABSENT;
+    images[3].rotation[1][parity_of(images[3].ksel, 2)] = ABSENT;
+    expect_verdict(0, images, 3, RULE_COLUMN_DEGREE);
+
+    images = base;
+    for (int j = 0; j < ROWS; j++) images[6].rotation[j][0] = ABSENT;
+    expect_verdict(0, images, 6, RULE_COLUMN_DEGREE);
+
+    // Rule 7: a check row left with its parity column alone, at K = 6 and K = 24
+    images = base;
+    images[4] = sparse_row_profile(0, 4, 4, 1);
+    images[4].rotation[1][0] = ABSENT;
+    expect_verdict(0, images, 4, RULE_ROW_DEGREE);
+
+    images = base;
+    images[7] = sparse_row_profile(3, 7, 7, 2);
+    images[7].rotation[2][0] = ABSENT;
+    expect_verdict(0, images, 7, RULE_ROW_DEGREE);
+
+    // Rules 2 to 4 still apply to the delays of absent entries
+    images = base;
+    column = parity_of(images[4].ksel, 1);
+    images[4].rotation[0][column] = ABSENT;
+    images[4].mother[0][column] = 0;
+    expect_verdict(0, images, 4, 2);
+
+    images = base;
+    images[6].mother[0][INFO_COLUMN] = 0;
+    images[6].mother[1][INFO_COLUMN] = 22;
+    images[6].mother[2][INFO_COLUMN] = FIRST_DELAY;
+    images[6].rotation[1][INFO_COLUMN] = ABSENT;
+    expect_verdict(0, images, 6, 3);
+
+    // Rules 4 and 6 together report 4, rules 5 and 7 together report 5
+    images = base;
+    images[2].mother[0][INFO_COLUMN] = 0;
+    images[2].mother[1][INFO_COLUMN] = 14;
+    images[2].mother[2][INFO_COLUMN] = SECOND_DELAY;
+    images[2].rotation[0][INFO_COLUMN] = ABSENT;
+    images[2].rotation[2][INFO_COLUMN] = ABSENT;
+    expect_verdict(0, images, 2, RULE_BANKING);
+
+    images = base;
+    images[5] = sparse_row_profile(irregular_ksel(5), 5, 5, 0);
+    images[5].rotation[0][parity_of(images[5].ksel, 0)] = ABSENT;
+    expect_verdict(0, images, 5, RULE_PARITY_PRESENT);
+
+    // A disabled profile is not checked, and the lowest failing profile is reported
+    images = base;
+    images[1] = sparse_row_profile(irregular_ksel(1), 1, 1, 2);
+    images[1].rotation[2][parity_of(images[1].ksel, 2)] = ABSENT;
+    images[1].rotation[0][0] = ABSENT;
+    images[1].enable = 0;
+    images[3] = sparse_row_profile(irregular_ksel(3), 3, 3, 1);
+    images[3].rotation[1][0] = ABSENT;
+    images[6].rotation[0][parity_of(images[6].ksel, 0)] = ABSENT;
+    expect_verdict(0, images, 3, RULE_ROW_DEGREE);
+
+    // Then a bank of irregular profiles commits: rows of degree two, parity columns of degree
+    // two, and entries past K marked absent as well
+    for (int p = 0; p < PROFILES; p++) begin
+      images[p] = p % 2 == 0 ? sparse_row_profile(irregular_ksel(p), p, p, p / 2 % ROWS) :
+          irregular_profile(irregular_ksel(p), p, p);
+    end
+    images[6].enable = 0;
+    images[6].rotation[0][parity_of(images[6].ksel, 0)] = ABSENT;
+    expect_verdict(0, images, 0, 0);
+    for (int p = 0; p < PROFILES; p++) begin
+      expect_lookup(p % 2 == 0, 0, p, images[p], images[p].enable);
+      expect_lookup(p % 2 == 1, 0, p, images[p], images[p].enable);
+    end
+  endtask
+
+  // Random profiles judged by the rules above: regular ones, ones with scattered absent entries,
+  // ones with a sparse check row, the odd rotation out of range, and disabled ones
+  task automatic test_random_degrees();
+    bank_image_t images;
+    logic [APB_DATA_W-1:0] status;
+    int bank;
+    int ksel;
+    int columns;
+    int shape;
+    int row;
+    int parity;
+    int column;
+    int profile;
+    int rule;
+    int verdicts[RULE_ROW_DEGREE+1];
+    string summary;
+    read_word(ADDR_STATUS, status);
+    bank = status[0] ? 0 : 1;
+    for (int n = 0; n < RANDOM_COMMITS; n++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        ksel = irregular_ksel($urandom_range(PROFILES - 1));
+        columns = columns_of_ksel(ksel);
+        images[p] = legal_profile(ksel, 29, $urandom_range(7), $urandom_range(5));
+        shape = $urandom_range(7);
+
+        // Scattered absent entries
+        if (shape < 2) begin
+          for (int j = 0; j < ROWS; j++) begin
+            for (int k = 0; k < columns; k++) begin
+              if ($urandom_range(15) == 0) images[p].rotation[j][k] = ABSENT;
+            end
+          end
+        end
+
+        // A check row with one to three columns, sometimes without its parity entry
+        if (shape == 2 || shape == 3) begin
+          row = $urandom_range(ROWS - 1);
+          parity = parity_of(ksel, row);
+          column = parity == 1 ? 2 : 1;
+          images[p] = sparse_row_profile(ksel, images[p].offset, $urandom_range(5), row);
+          if ($urandom_range(2) == 0) images[p].rotation[row][0] = ABSENT;
+          if ($urandom_range(2) == 0) images[p].rotation[row][column] = 0;
+          if ($urandom_range(3) == 0) images[p].rotation[row][parity] = ABSENT;
+        end
+
+        if ($urandom_range(39) == 0) begin
+          row = $urandom_range(ROWS - 1);
+          column = $urandom_range(columns - 1);
+          images[p].rotation[row][column] = $urandom_range(ABSENT - 1, delta_of_ksel(ksel));
+        end
+        if ($urandom_range(2) == 0) images[p].enable = 0;
+      end
+      bank_verdict(images, profile, rule);
+      verdicts[rule]++;
+      update_bank(bank, images);
+      expect_commit(profile, rule, rule == 0 ? bank : 1 - bank);
+      if (rule == 0) bank = 1 - bank;
+    end
+    summary = $sformatf("%0d committed", verdicts[0]);
+    for (int r = 1; r <= RULE_ROW_DEGREE; r++) begin
+      summary = {summary, $sformatf(", %0d refused by rule %0d", verdicts[r], r)};
+    end
+    $display("tb_regs: random commits: %s", summary);
+  endtask
+
   task automatic test_counters_and_irq();
     event_t all_dec;
     event_t all_enc;
@@ -1065,6 +1396,8 @@ module tb_regs;
     test_rules();
     test_in_use(bank1_images);
     test_commit_under_reads();
+    test_irregular_rules();
+    test_random_degrees();
     test_counters_and_irq();
     test_reset_in_transfer();
 
