@@ -1,9 +1,10 @@
-// Formal harness of hv_regs: bank locks, active bank and commit ownership
+// Formal harness of hv_regs: bank locks, active bank, commit ownership and the rule report
 module hv_regs_formal
   import hv_pkg::*;
 #(
     localparam int unsigned BANK_W = $clog2(BANKS),
-    localparam int unsigned TABLE_ADDR_W = BANK_W + PROFILE_W + $clog2(PROFILE_WORDS)
+    localparam int unsigned TABLE_ADDR_W = BANK_W + PROFILE_W + $clog2(PROFILE_WORDS),
+    localparam int unsigned RULE_W = 3
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -117,6 +118,9 @@ module hv_regs_formal
   logic [BANK_W-1:0] table_write_bank;
   logic              store_write;
   logic [BANK_W-1:0] store_bank;
+  logic [RULE_W-1:0] commit_rule;
+  logic              status_error;
+  logic [RULE_W-1:0] status_rule;
 
   assign pending = dut.commit_pending;
   assign walking = dut.u_commit.walking;
@@ -127,6 +131,9 @@ module hv_regs_formal
   assign table_write_bank = dut.ram_write_address[TABLE_ADDR_W-1];
   assign store_write = dut.store_write;
   assign store_bank = dut.store_bank;
+  assign commit_rule = dut.commit_error_rule;
+  assign status_error = dut.commit_error_q;
+  assign status_rule = dut.error_rule_q;
 
   // A bank is locked while active, while its commit is pending, and while a stamp names it
   logic [BANKS-1:0] locked;
@@ -178,6 +185,8 @@ module hv_regs_formal
       free_bank_starts_walk : assert (!free_wait_q || walk_reading);
       walk_stalls_one_cycle : assert (!walk_stall_q || !walk_reading || issued || commit_done);
       drain_completes : assert (!draining || commit_done);
+      refusal_names_rule : assert (!commit_done || commit_success || commit_rule != '0);
+      status_rule_with_error : assert (status_error == (status_rule != '0));
     end
     if (running_q) begin
       active_changes_on_success : assert (active == active_q || success_q);

@@ -15,5 +15,8 @@ bind hv_regs hv_regs_formal_checker regs_formal_checker (
     .commit_issued   (u_commit.issued),
     .commit_bank     (u_commit.bank_q),
     .commit_done     (commit_done),
-    .commit_success  (commit_success)
+    .commit_success  (commit_success),
+    .commit_rule     (commit_error_rule),
+    .status_error    (commit_error_q),
+    .status_rule     (error_rule_q)
 );

@@ -1,8 +1,9 @@
-// Bank locks, active bank and commit ownership of the register file, as in its formal proof
+// Bank locks, commit ownership and rule report of the register file, as in its formal proof
 module hv_regs_formal_checker
   import hv_pkg::*;
 #(
-    localparam int unsigned BANK_W = $clog2(BANKS)
+    localparam int unsigned BANK_W = $clog2(BANKS),
+    localparam int unsigned RULE_W = 3
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -18,7 +19,10 @@ module hv_regs_formal_checker
     input logic              commit_issued,
     input logic [BANK_W-1:0] commit_bank,
     input logic              commit_done,
-    input logic              commit_success
+    input logic              commit_success,
+    input logic [RULE_W-1:0] commit_rule,
+    input logic              status_error,
+    input logic [RULE_W-1:0] status_rule
 );
 
   default clocking @(posedge clk);
@@ -89,5 +93,14 @@ module hv_regs_formal_checker
   drain_completes :
   assert property (commit_walking && !commit_reading |-> commit_done)
   else $error("commit walk drained without completing");
+
+  // Rule report
+  refusal_names_rule :
+  assert property (commit_done && !commit_success |-> commit_rule != '0)
+  else $error("refused commit names no rule");
+
+  status_rule_with_error :
+  assert property (status_error == (status_rule != '0))
+  else $error("ERROR_RULE %0d disagrees with COMMIT_ERROR", $sampled(status_rule));
 
 endmodule
