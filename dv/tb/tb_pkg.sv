@@ -16,9 +16,9 @@ package tb_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
 
