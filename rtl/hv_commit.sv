@@ -69,7 +69,7 @@ module hv_commit
   localparam int unsigned RULE_PARITY_PRESENT = 4;
   localparam int unsigned RULE_COLUMN_DEGREE = 5;
   localparam int unsigned RULE_ROW_DEGREE = 6;
-  localparam int unsigned MIN_DEGREE = 2;
+  localparam int unsigned DEGREE_TREE = 2 ** $clog2(MAX_COLUMNS);
 
   // Restoring remainder pipeline
   localparam int unsigned REDUCE_STAGES = 4;
@@ -151,6 +151,23 @@ module hv_commit
     delay_t difference;
     difference = first > second ? first - second : second - first;
     return first != '0 && second != '0 && difference < DELAY_W'(SPACING);
+  endfunction
+
+  // Degree of two or more, by a tree of gates. A count would read an unknown bit as 0 in
+  // simulation while the netlist may take it either way.
+  function automatic logic two_or_more(logic [MAX_COLUMNS-1:0] bits);
+    logic [DEGREE_TREE-1:0] one_seen;
+    logic [DEGREE_TREE-1:0] two_seen;
+    one_seen = DEGREE_TREE'(bits);
+    two_seen = '0;
+    for (int width = DEGREE_TREE / 2; width > 0; width /= 2) begin
+      for (int node = 0; node < width; node++) begin
+        two_seen[node] = two_seen[2*node] | two_seen[2*node+1]
+            | (one_seen[2*node] & one_seen[2*node+1]);
+        one_seen[node] = one_seen[2*node] | one_seen[2*node+1];
+      end
+    end
+    return two_seen[0];
   endfunction
 
   // Rules 2 to 4 on the three delays of one column
@@ -469,7 +486,7 @@ module hv_commit
   // loaded K decode of the staging.
   always_comb begin
     logic [ROWS-1:0][MAX_COLUMNS-1:0] present;
-    logic [ROWS-1:0] column_present;
+    logic [MAX_COLUMNS-1:0] column_present;
     for (int row = 0; row < ROWS; row++) begin
       for (int column = 0; column < MAX_COLUMNS; column++) begin
         present[row][column] = degree_used_q[column] &&
@@ -479,16 +496,13 @@ module hv_commit
 
     degree_fail = '0;
     for (int row = 0; row < ROWS; row++) begin
-      if ((degree_parity_q[row] & ~present[row]) != '0) begin
-        degree_fail[RULE_PARITY_PRESENT] = 1'b1;
-      end
-      if ($countones(present[row]) < MIN_DEGREE) degree_fail[RULE_ROW_DEGREE] = 1'b1;
+      degree_fail[RULE_PARITY_PRESENT] |= |(degree_parity_q[row] & ~present[row]);
+      degree_fail[RULE_ROW_DEGREE] |= !two_or_more(present[row]);
     end
     for (int column = 0; column < MAX_COLUMNS; column++) begin
+      column_present = '0;
       for (int row = 0; row < ROWS; row++) column_present[row] = present[row][column];
-      if (degree_used_q[column] && $countones(column_present) < MIN_DEGREE) begin
-        degree_fail[RULE_COLUMN_DEGREE] = 1'b1;
-      end
+      degree_fail[RULE_COLUMN_DEGREE] |= degree_used_q[column] && !two_or_more(column_present);
     end
   end
 
