@@ -4,6 +4,8 @@
 // of the history, split into parts whose lanes belong to one column whatever K, so every tap reads
 // its column's slot at its own address. The tap step rotates the columns into check order and
 // folds them over the row, and the fold step rotates each row's result back into its parity column.
+// An absent entry still reads its history, but its tap is cleared where the tap flags are
+// registered, so its column adds nothing to the row whatever its rotation field holds.
 module hv_enc_parity
   import hv_pkg::*;
   import hv_enc_pkg::*;
@@ -61,18 +63,24 @@ module hv_enc_parity
   // Delay of each part's column, and whether its tap is the slot itself, a history read or zero
   // because it lies before the frame
   logic [ROWS-1:0][PARTS-1:0][DELAY_W-1:0] part_delay;
+  logic [ROWS-1:0][PARTS-1:0] part_present;
   logic [ROWS-1:0][PARTS-1:0] use_current;
   logic [ROWS-1:0][PARTS-1:0] use_history;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row_delay
     for (genvar part = 0; part < PARTS; part++) begin : g_part
       logic [KSELS-1:0][DELAY_W-1:0] delay_of;
+      logic [KSELS-1:0] present_of;
 
       for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
-        assign delay_of[kind] = slot_code.delay[row][column_of(part_first(part), ksel_e'(kind))];
+        localparam int unsigned Column = column_of(part_first(part), ksel_e'(kind));
+
+        assign delay_of[kind]   = slot_code.delay[row][Column];
+        assign present_of[kind] = entry_present(slot_code.rotation[row][Column]);
       end
 
       assign part_delay[row][part] = delay_of[slot_code.ksel];
+      assign part_present[row][part] = present_of[slot_code.ksel];
       assign use_current[row][part] = part_delay[row][part] == '0;
       assign use_history[row][part] = part_delay[row][part] != '0
           && slot_index >= SLOT_INDEX_W'(part_delay[row][part]);
@@ -97,8 +105,8 @@ module hv_enc_parity
       tap_tag_q <= slot_tag;
       tap_ksel_q <= slot_code.ksel;
       tap_rotation_q <= slot_code.rotation;
-      tap_current_q <= use_current;
-      tap_history_q <= use_history;
+      tap_current_q <= use_current & part_present;
+      tap_history_q <= use_history & part_present;
     end
   end
 

@@ -22,6 +22,8 @@ bind hv_encoder hv_encoder_checker encoder_checker (
     .slot_last           (slot_last),
     .slot_index          (slot_index),
     .slot_tag            (slot_tag),
+    .slot_ksel           (slot_code.ksel),
+    .slot_rotation       (slot_code.rotation),
     .walk_active         (gearbox.walk_active_q),
     .pending_valid       (gearbox.pending_valid_q),
     .owned               (gearbox.owned_q),

@@ -48,6 +48,10 @@ module hv_encoder_checker
     input logic                    release_data,
     input logic                    load_beat,
 
+    // Code of the offered slot
+    input ksel_e                                 slot_ksel,
+    input rotation_t [ROWS-1:0][MAX_COLUMNS-1:0] slot_rotation,
+
     // Parity pipeline
     input logic                    coded_valid,
     input logic                    coded_ready,
@@ -179,5 +183,20 @@ module hv_encoder_checker
   slot_tag_holds :
   assert property (slot_valid && slot_ready && !slot_last |=> slot_tag == slot_tag_q)
   else $error("slot tag changed inside a frame");
+
+  // Parity pipeline: the fold step rotates each row by its parity entry's field
+  for (genvar row = 0; row < ROWS; row++) begin : g_parity_entry
+    logic [KSELS-1:0] present_of;
+
+    for (genvar kind = 0; kind < KSELS; kind++) begin : g_kind
+      assign present_of[kind] = entry_present(
+          slot_rotation[row][parity_column(ksel_e'(kind), row)]
+      );
+    end
+
+    parity_entry_present :
+    assert property (slot_valid |-> present_of[slot_ksel])
+    else $error("parity entry of row %0d absent", row);
+  end
 
 endmodule
