@@ -6,9 +6,10 @@
 // in different residues, so a bank sees one access per advance and needs a 16-to-1 read select per
 // bit, where a flop history would need a 64-to-1 select per tap. Each check slot rotates its taps
 // into check order, XORs the columns of every row and adds the unsatisfied checks to the weight of
-// its frame. Every stage holds the record of its own slot's frame, so frames of different profiles
-// follow each other with no handover. The reliability of each symbol is its posterior magnitude
-// shifted down by the frame's SHIFT and limited to 7, and travels beside the hard decision.
+// its frame. The tap of an absent entry reads zero, like a tap before the frame. Every stage holds
+// the record of its own slot's frame, so frames of different profiles follow each other with no
+// handover. The reliability of each symbol is its posterior magnitude shifted down by the frame's
+// SHIFT and limited to 7, and travels beside the hard decision.
 module hv_syndrome
   import hv_pkg::*;
 #(
@@ -171,9 +172,18 @@ module hv_syndrome
   tap_code_t [ROWS-1:0][MAX_COLUMNS-1:0] s2_code;
   logic [RESIDUES-1:0][SLOT_SYMBOLS-1:0] bank_data;
 
+  // An absent entry still reads its bank. Its tap is dropped here, after the read enables, which
+  // carry the unit's longest path.
   always_ff @(posedge clk) begin
     if (advance) begin
-      s2_code <= tap_code;
+      for (int row = 0; row < ROWS; row++) begin
+        for (int column = 0; column < MAX_COLUMNS; column++) begin
+          s2_code[row][column] <= tap_code[row][column];
+          s2_code[row][column].in_frame <= tap_code[row][column].in_frame && entry_present(
+              record_q[1].profile.rotation[row][column]
+          );
+        end
+      end
     end
   end
 

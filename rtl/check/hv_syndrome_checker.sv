@@ -48,7 +48,9 @@ module hv_syndrome_checker
       logic [3:0] classes = '0;
       for (int unsigned row = 0; row < ROWS; row++) begin
         int unsigned delay = 32'(delay_table[row][column]);
-        if (delay >= 32'(modulus) || 32'(rotation_table[row][column]) >= delta) begin
+        if (delay >= 32'(modulus) || (entry_present(
+                rotation_table[row][column]
+            ) && 32'(rotation_table[row][column]) >= delta)) begin
           return 1'b0;
         end
         if (classes[delay%4] || (delay % 4 == 0 && delay != 0)) begin
