@@ -172,16 +172,26 @@ module hv_syndrome
   tap_code_t [ROWS-1:0][MAX_COLUMNS-1:0] s2_code;
   logic [RESIDUES-1:0][SLOT_SYMBOLS-1:0] bank_data;
 
-  // An absent entry still reads its bank. Its tap is dropped here, after the read enables, which
-  // carry the unit's longest path.
+  // Presence of every entry of the step 1 frame, loaded with its record
+  logic [ROWS-1:0][MAX_COLUMNS-1:0] present_q;
+
+  always_ff @(posedge clk) begin
+    if (advance && chain_out.record_valid) begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int column = 0; column < MAX_COLUMNS; column++) begin
+          present_q[row][column] <= entry_present(chain_out.record.profile.rotation[row][column]);
+        end
+      end
+    end
+  end
+
+  // An absent entry still reads its bank, and its tap is dropped at this register
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int row = 0; row < ROWS; row++) begin
         for (int column = 0; column < MAX_COLUMNS; column++) begin
           s2_code[row][column] <= tap_code[row][column];
-          s2_code[row][column].in_frame <= tap_code[row][column].in_frame && entry_present(
-              record_q[1].profile.rotation[row][column]
-          );
+          s2_code[row][column].in_frame <= tap_code[row][column].in_frame && present_q[row][column];
         end
       end
     end
