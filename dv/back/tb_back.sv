@@ -9,6 +9,7 @@ module tb_back
   localparam int unsigned FIRST_FRAMES = 160;
   localparam int unsigned SECOND_FRAMES = 40;
   localparam int unsigned PROFILES_PER_K = 2;
+  localparam int unsigned IRREGULAR_PER_K = 2;
   localparam int unsigned QUEUE_LIMIT = 600;
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
   localparam int unsigned MIN_MODULUS = 27;
@@ -113,6 +114,32 @@ module tb_back
     return 1'b0;
   endfunction
 
+  // Present entries of a column and of a row
+  function automatic int unsigned column_degree(profile_t profile, int unsigned column);
+    int unsigned degree = 0;
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      degree += entry_present(profile.rotation[row][column]);
+    end
+    return degree;
+  endfunction
+
+  function automatic int unsigned row_degree(profile_t profile, int unsigned row);
+    int unsigned degree = 0;
+    for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+      degree += entry_present(profile.rotation[row][column]);
+    end
+    return degree;
+  endfunction
+
+  function automatic bit is_irregular(profile_t profile);
+    for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+      if (column_degree(profile, column) != ROWS) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Number of the first table rule the profile breaks, 0 when it keeps them all
   function automatic int unsigned broken_rule(profile_t profile);
     int unsigned columns;
@@ -127,8 +154,10 @@ module tb_back
     delta   = delta_of(profile.ksel);
     for (int unsigned row = 0; row < ROWS; row++) begin
       for (int unsigned column = 0; column < columns; column++) begin
-        if (32'(profile.rotation[row][column]) >= delta ||
-            32'(profile.delay[row][column]) >= 32'(profile.modulus)) begin
+        if ((entry_present(
+                profile.rotation[row][column]
+            ) && 32'(profile.rotation[row][column]) >= delta) ||
+                32'(profile.delay[row][column]) >= 32'(profile.modulus)) begin
           return 1;
         end
       end
@@ -166,6 +195,21 @@ module tb_back
             return 4;
           end
         end
+      end
+    end
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      if (!entry_present(profile.rotation[row][parity_column(profile.ksel, row)])) begin
+        return 5;
+      end
+    end
+    for (int unsigned column = 0; column < columns; column++) begin
+      if (column_degree(profile, column) < 2) begin
+        return 6;
+      end
+    end
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      if (row_degree(profile, row) < 2) begin
+        return 7;
       end
     end
     return 0;
@@ -233,6 +277,32 @@ module tb_back
         profile.rotation[row][column] = ROT_W'($urandom_range(delta - 1, 0));
       end
     end
+    return profile;
+  endfunction
+
+  // A legal profile with about every second column down to degree 2. Each column loses at most one
+  // entry and never its parity entry, so only the row rule needs another draw.
+  function automatic profile_t irregular_profile(ksel_e ksel, int unsigned modulus);
+    profile_t regular = random_profile(ksel, modulus);
+    profile_t profile;
+    int unsigned attempts = 0;
+    do begin
+      attempts++;
+      if (attempts > 1000) begin
+        $fatal(1, "no irregular profile found for K = %0d", columns_of(ksel));
+      end
+      profile = regular;
+      for (int unsigned column = 0; column < columns_of(ksel); column++) begin
+        int unsigned row = $urandom_range(ROWS - 1, 0);
+        if ($urandom_range(1, 0) == 0 && column != parity_column(ksel, row)) begin
+          profile.rotation[row][column] = ABSENT_ROTATION;
+        end
+      end
+    end while (!is_irregular(
+        profile
+    ) || broken_rule(
+        profile
+    ) != 0);
     return profile;
   endfunction
 
@@ -430,7 +500,7 @@ module tb_back
           logic parity = 1'b0;
           for (int unsigned column = 0; column < columns; column++) begin
             int slot = check_slot - int'(profile.delay[row][column]);
-            if (slot >= 0) begin
+            if (slot >= 0 && entry_present(profile.rotation[row][column])) begin
               parity ^= hard[slot][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
             end
           end
@@ -441,8 +511,21 @@ module tb_back
     return weight;
   endfunction
 
+  // Irregular frames, and frames next to one of the other kind and another memory with no slot
+  // between them
+  bit neighbour_valid;
+  profile_t neighbour_profile;
+  longint irregular_frames;
+  longint irregular_clean;
+  longint irregular_shortened;
+  longint irregular_no_data;
+  longint mixed_neighbours;
+
   function automatic void add_gap(int unsigned slots);
     repeat (slots) slot_queue.push_back(empty_slot());
+    if (slots != 0) begin
+      neighbour_valid = 1'b0;
+    end
   endfunction
 
   function automatic void add_marker(logic [TAG_W-1:0] tag);
@@ -453,6 +536,7 @@ module tb_back
     slot.record.error = 1'b1;
     slot.record.tag = tag;
     slot_queue.push_back(slot);
+    neighbour_valid = 1'b0;
 
     beat = '0;
     beat.last = 1'b1;
@@ -507,7 +591,9 @@ module tb_back
           logic sum = 1'b0;
           for (int unsigned column = 0; column < columns; column++) begin
             int source = slot - int'(profile.delay[row][column]);
-            if (column != parity && source >= 0) begin
+            if (column != parity && source >= 0 && entry_present(
+                    profile.rotation[row][column]
+                )) begin
               sum ^= code[source][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
             end
           end
@@ -602,6 +688,22 @@ module tb_back
       expected_beats.push_back(beat);
     end
 
+    if (is_irregular(profile)) begin
+      irregular_frames++;
+      irregular_clean += flips == 0;
+      irregular_shortened += shorten != 0 && bits != 0;
+      irregular_no_data += data_slots == 0;
+    end
+    if (neighbour_valid && is_irregular(
+            profile
+        ) != is_irregular(
+            neighbour_profile
+        ) && profile.modulus != neighbour_profile.modulus) begin
+      mixed_neighbours++;
+    end
+    neighbour_valid   = 1'b1;
+    neighbour_profile = profile;
+
     expected_frames++;
     expected_uncorrectable += weight != 0;
     expected_early += early;
@@ -662,6 +764,50 @@ module tb_back
     add_frame(profile, length, shorten, $urandom_range(9, 0) == 0, $urandom_range(9, 0) == 0,
               $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4, 1), next_tag);
   endfunction
+
+  // Every irregular profile between two frames of a regular one of another memory, with no slot
+  // between them: a shortened frame and, where m_s allows it, one with N <= m_s. No decision is
+  // flipped, so each of these frames must have zero syndrome weight.
+  function automatic int unsigned data_length(profile_t profile);
+    int unsigned length = 32'(profile.modulus) - 1 + $urandom_range(40, 1);
+    return length < MIN_FRAME ? MIN_FRAME : length;
+  endfunction
+
+  task automatic add_irregular_mix();
+    foreach (profiles[index]) begin
+      profile_t profile = profiles[index];
+      profile_t partners[$];
+      profile_t partner;
+      int unsigned memory = 32'(profile.modulus) - 1;
+      int unsigned length;
+      if (!is_irregular(profile)) begin
+        continue;
+      end
+      partners =
+          profiles.find(other) with (!is_irregular(other) && other.modulus != profile.modulus);
+      if (partners.size() == 0) begin
+        fail($sformatf("no regular profile with a memory other than %0d", memory));
+        continue;
+      end
+      partner = partners[$urandom_range(partners.size()-1, 0)];
+      while (slot_queue.size() > QUEUE_LIMIT) begin
+        @(posedge clk);
+      end
+
+      next_tag++;
+      add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
+      length = data_length(profile);
+      next_tag++;
+      add_frame(profile, length, $urandom_range(
+                (length - memory) * info_bits_of(profile.ksel) - 1, 1), 1'b0, 1'b0, 0, next_tag);
+      if (memory >= MIN_FRAME) begin
+        next_tag++;
+        add_frame(profile, $urandom_range(memory, MIN_FRAME), 0, 1'b0, 1'b0, 0, next_tag);
+      end
+      next_tag++;
+      add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
+    end
+  endtask
 
   // Monitors
   slot_tag_t sent_tags[$];
@@ -938,6 +1084,7 @@ module tb_back
     expected_missing = 0;
     expected_ones = 0;
     expected_zeros = 0;
+    neighbour_valid = 1'b0;
     seen_frames = 0;
     seen_uncorrectable = 0;
     seen_invalid = 0;
@@ -949,9 +1096,12 @@ module tb_back
     delivered_invalid = 0;
   endtask
 
-  task automatic run_frames(int unsigned frames);
+  task automatic run_frames(int unsigned frames, bit mix);
     longint start = cycle;
     modes_running = 1'b1;
+    if (mix) begin
+      add_irregular_mix();
+    end
     for (int unsigned frame = 0; frame < frames; frame++) begin
       while (slot_queue.size() > QUEUE_LIMIT) begin
         @(posedge clk);
@@ -975,6 +1125,39 @@ module tb_back
     $display("%s: %0d", name, seen);
     if (seen != expected) begin
       fail($sformatf("%s counted %0d, expected %0d", name, seen, expected));
+    end
+  endtask
+
+  // Absent entries of every kind, and the irregular frames that the runs must have sent
+  task automatic check_irregular_cover();
+    int unsigned absent_current = 0;
+    int unsigned absent_parity = 0;
+    bit long_memory = 1'b0;
+    foreach (profiles[index]) begin
+      profile_t profile = profiles[index];
+      if (!is_irregular(profile)) begin
+        continue;
+      end
+      long_memory |= 32'(profile.modulus) - 1 >= MIN_FRAME;
+      for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          if (!entry_present(profile.rotation[row][column])) begin
+            absent_current += profile.delay[row][column] == '0;
+            absent_parity += is_parity(profile.ksel, column);
+          end
+        end
+      end
+    end
+    $display("absent entries of delay 0 %0d, in parity columns %0d", absent_current, absent_parity);
+    $display("irregular frames %0d, unflipped %0d, shortened %0d, N <= m_s %0d", irregular_frames,
+             irregular_clean, irregular_shortened, irregular_no_data);
+    $display("frames next to the other kind with another memory %0d", mixed_neighbours);
+    if (absent_current == 0 || absent_parity == 0) begin
+      fail("no absent entry of delay 0 or no absent entry in a parity column");
+    end
+    if (irregular_clean == 0 || irregular_shortened == 0 || mixed_neighbours == 0 ||
+        (long_memory && irregular_no_data == 0)) begin
+      fail("an irregular frame kind was not sent");
     end
   endtask
 
@@ -1014,6 +1197,11 @@ module tb_back
     soft_lead = 0;
     hard_lead = 0;
     chain_shift = '0;
+    irregular_frames = 0;
+    irregular_clean = 0;
+    irregular_shortened = 0;
+    irregular_no_data = 0;
+    mixed_neighbours = 0;
 
     // Profiles: random legal ones for every K, then any given as table files
     for (int kind = 0; kind < KSELS; kind++) begin
@@ -1024,6 +1212,11 @@ module tb_back
           if (broken_rule(profile) != 0) begin
             $fatal(1, "random profile breaks rule %0d", broken_rule(profile));
           end
+          profiles.push_back(profile);
+        end
+        for (int unsigned copy = 0; copy < IRREGULAR_PER_K; copy++) begin
+          profile = irregular_profile(
+              ksel_e'(kind), copy == 0 ? MAX_MODULUS : $urandom_range(MAX_MODULUS, MIN_MODULUS));
           profiles.push_back(profile);
         end
       end
@@ -1046,7 +1239,8 @@ module tb_back
           end else if (broken_rule(profile) != 0) begin
             $fatal(1, "%s breaks rule %0d", path, broken_rule(profile));
           end
-          $display("%s: K = %0d, M = %0d", path, columns_of(profile.ksel), profile.modulus);
+          $display("%s: K = %0d, M = %0d%s", path, columns_of(profile.ksel), profile.modulus,
+                   is_irregular(profile) ? ", irregular" : "");
           profiles.push_back(profile);
         end
       end
@@ -1058,7 +1252,7 @@ module tb_back
     clear_counts();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    run_frames(FIRST_FRAMES);
+    run_frames(FIRST_FRAMES, 1'b1);
     check_counts();
 
     // Reset with beats waiting, soft_out ahead of dec_out and a frame half through the units
@@ -1080,7 +1274,7 @@ module tb_back
     rst_n <= 1'b1;
 
     // Second run
-    run_frames(SECOND_FRAMES);
+    run_frames(SECOND_FRAMES, 1'b0);
     check_counts();
 
     $display("%0d profiles, %0d latency checks, %0d cycles", profiles.size(), latency_checks,
@@ -1109,6 +1303,7 @@ module tb_back
     if (latency_checks == 0) begin
       fail("no tlast beat met the conditions of the latency check");
     end
+    check_irregular_cover();
     if (errors == 0) begin
       $display("PASS");
       $finish;
