@@ -88,6 +88,7 @@ module tb_enc;
   typedef struct {
     job_t job;
     bit   valid;
+    int   profile;
     int   frame;
     int   beats;
   } accepted_t;
@@ -200,6 +201,16 @@ module tb_enc;
     $display("%0d profiles", profile_count);
   endtask
 
+  function automatic bit is_irregular(input int profile);
+    profile_t compiled = compiled_of[profile];
+    for (int column = 0; column < int'(columns_of(compiled.ksel)); column++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        if (!entry_present(compiled.rotation[row][column])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Table banks, rewritten only while no queued or prepared descriptor carries their stamp
   int bank_profile[BANKS][PROFILES];
   bit bank_enabled[BANKS][PROFILES];
@@ -287,6 +298,7 @@ module tb_enc;
     int capacity;
     int mode;
     item.job = job;
+    item.profile = profile;
     item.valid = bank_enabled[stamp][slot] &&
         tb_geometry(profile, int'(job.descriptor.length), int'(job.descriptor.shorten), user_bits,
                     capacity) == 0;
@@ -370,6 +382,14 @@ module tb_enc;
   // Coded slots against the model, with the latency and rate rules where the output is free
   int out_slot = 0;
   longint last_valid = -100;
+
+  // Irregular frames, and frames whose first slot directly follows the last slot of a frame of the
+  // other kind and another memory
+  int irregular_frames = 0;
+  int irregular_shortened = 0;
+  int irregular_no_data = 0;
+  int mixed_neighbours = 0;
+  int previous_profile = -1;
   bit rate_started = 1'b0;
   longint rate_first = 0;
   longint rate_slots = 0;
@@ -392,6 +412,19 @@ module tb_enc;
           if (tb_frame_check_slot(head.frame, out_slot, enc_out_tdata) != 0) begin
             fail($sformatf(
                  "slot %0d of tag %h differs from the model", out_slot, head.job.descriptor.tag));
+          end
+          if (out_slot == 0) begin
+            if (previous_profile >= 0 && cycle == last_valid + 1 && is_irregular(
+                    head.profile
+                ) != is_irregular(
+                    previous_profile
+                ) && memory_of(
+                    head.profile
+                ) != memory_of(
+                    previous_profile
+                )) begin
+              mixed_neighbours++;
+            end
           end
           if (enc_out_tuser != head.job.descriptor.tag) begin
             fail($sformatf("tuser %h, expected tag %h", enc_out_tuser, head.job.descriptor.tag));
@@ -437,6 +470,17 @@ module tb_enc;
               fail($sformatf(
                    "frame of tag %h has syndrome weight %0d", head.job.descriptor.tag, weight));
             end
+            if (is_irregular(head.profile)) begin
+              automatic int user_bits;
+              automatic int capacity;
+              void'(tb_geometry(
+                  head.profile, length, int'(head.job.descriptor.shorten), user_bits, capacity
+              ));
+              irregular_frames++;
+              irregular_shortened += int'(head.job.descriptor.shorten != 0 && user_bits != 0);
+              irregular_no_data += int'(length <= memory_of(head.profile));
+            end
+            previous_profile = head.profile;
             if (length > longest) longest = length;
             void'(expected.pop_front());
             out_slot = 0;
@@ -566,6 +610,65 @@ module tb_enc;
     return KIND_DISABLED;
   endfunction
 
+  function automatic job_t frame_job(input int slot, input int length, input int shorten);
+    job_t job;
+    job.mode = MODE_NORMAL;
+    job.descriptor = '0;
+    job.descriptor.tag = TAG_W'(tb_random(1 << TAG_W));
+    job.descriptor.profile = PROFILE_W'(slot);
+    job.descriptor.length = FRAME_LEN_W'(length);
+    job.descriptor.shorten = SHORTEN_W'(shorten);
+    return job;
+  endfunction
+
+  function automatic int data_length(input int profile);
+    int length = memory_of(profile) + 1 + tb_random(40);
+    return length < MIN_FRAME ? MIN_FRAME : length;
+  endfunction
+
+  // Every irregular profile between two frames of a regular one of another memory, queued together:
+  // a shortened frame and, where m_s allows it, one with N <= m_s
+  task automatic irregular_mix();
+    int assignment[PROFILES];
+    bit enables[PROFILES];
+    for (int profile = 0; profile < profile_count; profile++) begin
+      int partners[$];
+      int partner;
+      int length;
+      int shorten = 0;
+      int user_bits;
+      int capacity;
+      if (!is_irregular(profile)) continue;
+      for (int other = 0; other < profile_count; other++) begin
+        if (!is_irregular(other) && memory_of(other) != memory_of(profile))
+          partners.push_back(other);
+      end
+      if (partners.size() == 0) begin
+        fail($sformatf("no regular profile with a memory other than %0d", memory_of(profile)));
+        continue;
+      end
+      partner = partners[tb_random(partners.size())];
+      for (int slot = 0; slot < PROFILES; slot++) begin
+        assignment[slot] = tb_random(profile_count);
+        enables[slot] = 1'b1;
+      end
+      assignment[0] = partner;
+      assignment[1] = profile;
+      commit_bank(assignment, enables);
+
+      jobs.push_back(frame_job(0, data_length(partner), 0));
+      length = data_length(profile);
+      void'(tb_geometry(profile, length, 0, user_bits, capacity));
+      if (SHORTENING) shorten = 1 + tb_random(capacity - 1);
+      jobs.push_back(frame_job(1, length, shorten));
+      if (memory_of(profile) >= MIN_FRAME) begin
+        jobs.push_back(frame_job(1, MIN_FRAME + tb_random(memory_of(profile) - MIN_FRAME + 1), 0));
+      end
+      jobs.push_back(frame_job(0, data_length(partner), 0));
+      wait_idle($sformatf("irregular mix, profile %0d", profile));
+    end
+  endtask
+
   // Sequence helpers
   task automatic wait_idle(input string phase);
     longint start = cycle;
@@ -606,6 +709,7 @@ module tb_enc;
 
   task automatic apply_reset(input int cycles);
     rst_n <= 1'b0;
+    previous_profile = -1;
     @(posedge clk);
     foreach (expected[index]) tb_frame_drop(expected[index].frame);
     jobs.delete();
@@ -616,6 +720,24 @@ module tb_enc;
     expected_counts = '{default: 0};
     rst_n <= 1'b1;
     @(posedge clk);
+  endtask
+
+  task automatic check_irregular_cover();
+    int irregular_profiles = 0;
+    bit long_memory = 1'b0;
+    for (int profile = 0; profile < profile_count; profile++) begin
+      if (is_irregular(profile)) begin
+        irregular_profiles++;
+        long_memory |= memory_of(profile) >= MIN_FRAME;
+      end
+    end
+    $display("%0d irregular profiles, %0d irregular frames, %0d shortened, %0d with N <= m_s",
+             irregular_profiles, irregular_frames, irregular_shortened, irregular_no_data);
+    $display("%0d frames right after one of the other kind and another memory", mixed_neighbours);
+    if (irregular_profiles == 0 || irregular_frames == 0 || mixed_neighbours == 0 ||
+        (SHORTENING && irregular_shortened == 0) || (long_memory && irregular_no_data == 0)) begin
+      fail("an irregular frame kind was not encoded");
+    end
   endtask
 
   // Test sequence
@@ -662,6 +784,10 @@ module tb_enc;
       check_rate = 1'b0;
     end
 
+    // Irregular frames between regular ones, under the latency rule
+    check_latency = 1'b1;
+    irregular_mix();
+
     // Latency rule with the output free, every kind of frame and a random input
     set_rates(100, 40 + tb_random(61), 100);
     for (int frame = 0; frame < frames_random / 2; frame++) begin
@@ -694,6 +820,7 @@ module tb_enc;
 
     $display("%0d commits, latency checked on %0d slots, longest frame %0d slots", commits,
              latency_slots, longest);
+    check_irregular_cover();
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
