@@ -143,7 +143,11 @@ Syndrome and egress
 ``hv_syndrome`` takes each slot as it leaves the last stage. It keeps the hard
 decisions of the running frame in banks split by slot residue and lane part,
 as in the window, rotates the taps of each check slot into check order and adds
-the unsatisfied checks to the weight of the frame. With the soft output it
+the unsatisfied checks to the weight of the frame. An absent entry keeps its
+delay, so its tap still reads its bank, and then reads as zero like a tap
+before the frame. The presence of every entry is registered with the frame
+record, so the mask is one gate in front of the tap-code register and stays
+off the read path. With the soft output it
 also forms the reliability min(\|P\| >> SHIFT, 7) of every symbol from its
 posterior and the SHIFT of the frame record, and delays it with the hard
 decision. The sign is not carried, because the hard decision is the sign.
@@ -227,9 +231,13 @@ including a single ignored beat for a frame without information, so an
 invalid descriptor can always be skipped by discarding through the next tlast.
 For each slot it places k_slot information bits from a 128-bit gearbox, with
 zeros at forced positions, and computes parity column i from row i as the XOR
-of the rotated symbols of every other column at their delays. Nonzero delays
-are at least 12, so the recursion has slack and the datapath is pipelined at
-one slot per cycle.
+of the rotated symbols of every other present column at their delays. Nonzero
+delays are at least 12, so the recursion has slack and the datapath is
+pipelined at one slot per cycle. The tap of an absent entry reads its history
+as usual and is cleared where the tap flags are registered, so the column adds
+zero to its row whatever its rotation field holds. The encoder relies on
+rule 5, because it rotates each row's sum into place by the rotation of the
+row's parity entry.
 
 Tables and commit
 -----------------
