@@ -48,6 +48,16 @@ The commit rules (spacing of 12 between a column's delays, three different
 residues modulo 4, and only 0 in residue 0) exist for the decoder's window
 banks and its eight-advance read-to-write-back loop, as explained below.
 
+An irregular profile leaves entries out by writing 31 into their rotation
+fields. No rotation reaches 31, because delta is at most 24, so the table keeps
+its 32 words and the marker travels in the frame record with the rest of the
+profile. An absent entry keeps its delay, and the spacing and banking rules
+still apply to it. Every unit therefore makes exactly the memory accesses of a
+regular profile and only masks the absent entry's contribution, which is why
+irregular and regular frames of different memories follow each other with no
+flush. The parity entry of each row must be present (rule 5), every column
+keeps two entries (rule 6) and every row two columns (rule 7).
+
 Decoder pipeline and advance
 ----------------------------
 
@@ -100,6 +110,18 @@ Posteriors are kept in natural order in the window. Every tap therefore
 rotates after its read and rotates back before its write-back. This costs a
 second rotator per row, and in exchange no slot ever carries the rotation of
 its last tap, which near a frame's end would depend on which taps ran.
+
+An absent entry is handled like a tap before the frame, except that its tap
+still reads and writes its window words. The stage ANDs the frame mask with
+the presence of each entry (a compare of the rotation field with 31) when the
+check slot enters, and passes this in-use mask to the variable nodes, which
+send the neutral message (sign 0, magnitude 31), and to both check-to-variable
+expanders, which give the edge magnitude 0. With both the old and the new
+message at zero, the update returns the posterior unchanged, so the absent
+column is written back as it was read. The forward and inverse rotators see
+the same rotation field, so its lanes come back to their own places even with
+the marker in it. The mask joins the position compare of the expander, which
+is ready before the minima, so it adds no logic level on the check-node path.
 
 Three rows of one check slot never touch the same variable, because a column's
 three delays differ, and the spacing rule puts two touches of a variable at
@@ -248,3 +270,9 @@ the bank, reduces every mother delay modulo M with a restoring remainder,
 checks the rules and, on success, swaps the bank in. Each descriptor is
 stamped with the active bank as it is accepted, so which table a frame uses
 depends only on the order of the commit and the descriptor, never on stalls.
+
+The rules of one profile are checked as its words pass. The rotation bound of
+rule 1 skips the absent marker. Rules 5 to 7 need every rotation of the
+profile, so they are evaluated from the staging register when the profile's
+last word arrives, which comes after the last rotation word. "At least two
+present" is a small tree of gates per row and per column rather than a count.
