@@ -208,3 +208,34 @@ working frames through the two output streams and the credit.
        both forms are compared in ``doc/architecture.rst``.
      - ``make synth-hv_egress`` and ``make pnr-hv_egress`` with the soft
        output present.
+
+Irregular degree profiles
+-------------------------
+
+Irregular profiles were reviewed in the same way before their RTL was written,
+by working tables with absent entries through the commit rules and frames
+through min-sum, the window and the encoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 16
+     - With the absent marker (31) in the rotation field and rule 1 applied
+       to every entry, every irregular profile failed rule 1 at commit, so no
+       irregular frame could run and the new rules could never be reported.
+     - medium
+     - Rule 1's rotation bound applies to present entries only. The marker
+       never fails it, and any other value at or above delta still does.
+       Rules 2 to 4 apply to the delays of every entry.
+     - Register unit test (``make test-regs``): one table per new rule,
+       refused with its number, a rotation field of delta to 30 refused by
+       rule 1 next to an absent entry, and an irregular bank that commits.
+       Top-level commit test (``make test-tb_commit`` and
+       ``make test-tb_layout_commit``): the same refusals, and an irregular
+       profile that commits and then decodes bit-exactly.
