@@ -5,13 +5,15 @@
 // lane u of every lane group, and in the layout build (three groups) lanes u and
 // u + 8, so it always belongs to a single check whatever the degree. The second
 // stage merges the units d + m*delta of each check d in a two-level tree padded
-// with neutral entries, and the new c2v are expanded from its registers.
+// with neutral entries, and the new c2v are expanded from its registers. A column
+// out of use must send neutral messages, and its new c2v have magnitude 0.
 module hv_cn_array (
     input logic clk,
     input logic rst_n,
     input logic advance,
     input hv_pkg::ksel_e ksel,
     input logic [hv_pkg::OFFSET_W-1:0] offset,
+    input logic [hv_pkg::MAX_COLUMNS-1:0] in_use,
     input logic [hv_pkg::SLOT_SYMBOLS-1:0][hv_pkg::MSG_W-1:0] v2c,
     output hv_pkg::check_summary_t [hv_pkg::GROUP_LANES-1:0] summary,
     output logic [hv_pkg::SLOT_SYMBOLS-1:0] sign,
@@ -109,11 +111,13 @@ module hv_cn_array (
   logic [SLOT_SYMBOLS-1:0] unit_sign;
   ksel_e unit_ksel;
   logic [OFFSET_W-1:0] unit_offset;
+  logic [MAX_COLUMNS-1:0] unit_in_use;
   check_summary_t [GROUP_LANES-1:0] check_next;
   check_summary_t [GROUP_LANES-1:0] check_summary;
   logic [SLOT_SYMBOLS-1:0] check_sign;
   ksel_e check_ksel;
   logic [OFFSET_W-1:0] check_offset;
+  logic [MAX_COLUMNS-1:0] check_in_use;
 
   for (genvar symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin : g_sign
     assign v2c_sign[symbol] = v2c[symbol][MSG_W-1];
@@ -158,9 +162,11 @@ module hv_cn_array (
     if (!rst_n) begin
       unit_ksel   <= KSEL_6;
       unit_offset <= '0;
+      unit_in_use <= '0;
     end else if (advance) begin
       unit_ksel   <= ksel;
       unit_offset <= offset;
+      unit_in_use <= in_use;
     end
   end
 
@@ -199,15 +205,18 @@ module hv_cn_array (
     if (!rst_n) begin
       check_ksel   <= KSEL_6;
       check_offset <= '0;
+      check_in_use <= '0;
     end else if (advance) begin
       check_ksel   <= unit_ksel;
       check_offset <= unit_offset;
+      check_in_use <= unit_in_use;
     end
   end
 
   hv_check_expand expand (
       .ksel(check_ksel),
       .offset(check_offset),
+      .in_use(check_in_use),
       .summary(check_summary),
       .sign(check_sign),
       .c2v(c2v)

@@ -45,6 +45,7 @@ module hv_stage
     record_index_t record_index;
     slot_address_t slot_address;
     logic [ROWS-1:0][MAX_COLUMNS-1:0] in_frame;
+    logic [ROWS-1:0][MAX_COLUMNS-1:0] in_use;
     distance_t forced_distance;
   } step_t;
 
@@ -127,8 +128,9 @@ module hv_stage
     end
   end
 
-  // Taps inside the frame and forced-slot distance of the entering check slot
+  // Taps inside the frame, edges in use and forced-slot distance of the entering check slot
   logic [ROWS-1:0][MAX_COLUMNS-1:0] in_frame;
+  logic [ROWS-1:0][MAX_COLUMNS-1:0] in_use;
   distance_t forced_distance;
 
   always_comb begin
@@ -136,6 +138,17 @@ module hv_stage
       for (int column = 0; column < MAX_COLUMNS; column++) begin
         in_frame[row][column] = step_q[0].tag.valid &&
             step_q[0].tag.index >= SLOT_INDEX_W'(profile[0].delay[row][column]);
+      end
+    end
+  end
+
+  // An absent edge drops out of the arithmetic only. The window still takes in_frame, so its tap
+  // reads and writes back its words as a present one would.
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      for (int column = 0; column < MAX_COLUMNS; column++) begin
+        in_use[row][column] = in_frame[row][column] &&
+            entry_present(profile[0].rotation[row][column]);
       end
     end
   end
@@ -166,6 +179,7 @@ module hv_stage
       step_q[1].record_index <= newest;
       step_q[1].slot_address <= entry_address;
       step_q[1].in_frame <= in_frame;
+      step_q[1].in_use <= in_use;
       step_q[1].forced_distance <= forced_distance;
       for (int step = 2; step < STEPS; step++) begin
         step_q[step] <= step_q[step-1];
@@ -291,6 +305,7 @@ module hv_stage
     hv_check_expand expand_old (
         .ksel(rotate_fields.ksel),
         .offset(rotate_fields.offset),
+        .in_use(step_q[STEP_READ].in_use[row]),
         .summary(check_q[STEP_READ].summary[row]),
         .sign(check_q[STEP_READ].sign[row]),
         .c2v(c2v_old)
@@ -309,7 +324,7 @@ module hv_stage
         .rst_n(rst_n),
         .advance(row_advance[row]),
         .ksel(profile[STEP_ROTATE].ksel),
-        .in_frame(step_q[STEP_ROTATE].in_frame[row]),
+        .in_use(step_q[STEP_ROTATE].in_use[row]),
         .posterior(rotated_q),
         .c2v_old(c2v_old_q),
         .v2c(v2c),
@@ -323,6 +338,7 @@ module hv_stage
         .advance(row_advance[row]),
         .ksel(profile[STEP_V2C].ksel),
         .offset(profile[STEP_V2C].offset),
+        .in_use(step_q[STEP_V2C].in_use[row]),
         .v2c(v2c),
         .summary(new_check.summary[row]),
         .sign(new_check.sign[row]),

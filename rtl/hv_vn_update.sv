@@ -1,8 +1,9 @@
 // Variable-node side of one check row: v2c messages and posterior update
 //
 // The v2c step forms D = P - c_old exactly and sends sign (D < 0) and magnitude min(|D|, 31) to
-// the check nodes; an edge outside the frame sends sign 0 and magnitude 31. D waits for the new
-// c2v, and the update step writes sat(D + c_new, 127). Lanes are in check order throughout.
+// the check nodes; an edge out of use (absent or outside the frame) sends sign 0 and magnitude 31.
+// D waits for the new c2v, and the update step writes sat(D + c_new, 127). Lanes are in check
+// order throughout.
 module hv_vn_update
   import hv_pkg::*;
   import hv_stage_pkg::*;
@@ -13,7 +14,7 @@ module hv_vn_update
 
     // Step STEP_ROTATE
     input ksel_e ksel,
-    input logic [MAX_COLUMNS-1:0] in_frame,
+    input logic [MAX_COLUMNS-1:0] in_use,
     input posterior_slot_t posterior,
     input logic [SLOT_SYMBOLS-1:0][MSG_W-1:0] c2v_old,
 
@@ -48,15 +49,15 @@ module hv_vn_update
 
   always_comb begin
     for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-      logic [KSELS-1:0] in_frame_of;
+      logic [KSELS-1:0] in_use_of;
       difference_t negated;
       for (int kind = 0; kind < KSELS; kind++) begin
-        in_frame_of[kind] = in_frame[COLUMN_OF[kind][symbol]];
+        in_use_of[kind] = in_use[COLUMN_OF[kind][symbol]];
       end
       difference[symbol] = difference_t'($signed(posterior[symbol])) -
           message_value(c2v_old[symbol]);
       negated = -difference[symbol];
-      if (!in_frame_of[ksel]) begin
+      if (!in_use_of[ksel]) begin
         message[symbol] = {1'b0, MAG_LIMIT};
       end else if (difference[symbol] < 0) begin
         message[symbol] = {1'b1, negated > difference_t'(MAG_MAX) ? MAG_LIMIT : negated[MAG_W-1:0]};

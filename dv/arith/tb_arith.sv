@@ -13,10 +13,12 @@ module tb_arith;
   typedef logic [SLOT_SYMBOLS-1:0][MSG_W-1:0] messages_t;
   typedef check_summary_t [GROUP_LANES-1:0] summaries_t;
   typedef rotation_t [MAX_COLUMNS-1:0] rotations_t;
+  typedef logic [MAX_COLUMNS-1:0] columns_t;
 
   typedef struct {
     ksel_e ksel;
     logic [OFFSET_W-1:0] offset;
+    columns_t in_use;
     messages_t v2c;
   } cn_input_t;
 
@@ -79,14 +81,33 @@ module tb_arith;
     return {parity ^ edge_sign, magnitude};
   endfunction
 
+  // A column out of use keeps the sign and gets magnitude 0
+  function automatic logic [MSG_W-1:0] unused_c2v(logic [MSG_W-1:0] message);
+    return {message[MSG_W-1], MAG_W'(0)};
+  endfunction
+
+  // A quarter of the columns absent
   function automatic rotations_t random_rotations(ksel_e ksel);
     rotations_t rotation;
     for (int column = 0; column < MAX_COLUMNS; column++) begin
       if (ksel_supported(ksel) && column < int'(columns_of(ksel)))
-        rotation[column] = ROT_W'($urandom_range(delta_of(ksel) - 1));
+        rotation[column] = $urandom_range(
+            3
+        ) == 0 ? ABSENT_ROTATION : ROT_W'($urandom_range(
+            delta_of(ksel) - 1
+        ));
       else rotation[column] = ROT_W'($urandom);
     end
     return rotation;
+  endfunction
+
+  // Every column in use, or each out of use with odds of one in four
+  function automatic columns_t random_in_use();
+    columns_t in_use = '1;
+    if ($urandom_range(1) == 0) begin
+      for (int column = 0; column < MAX_COLUMNS; column++) in_use[column] = $urandom_range(3) != 0;
+    end
+    return in_use;
   endfunction
 
   // Tie-heavy, uniform, mostly saturated or all-equal magnitudes
@@ -153,7 +174,9 @@ module tb_arith;
     int checked_lanes;
     lanes_t expected_forward;
     lanes_t expected_inverse;
+    int absent_lanes;
     checked_lanes = 0;
+    absent_lanes  = 0;
     for (int trial = 0; trial < SHIFT_TRIALS; trial++) begin
       shift_ksel = ksel;
       shift_rotation = random_rotations(ksel);
@@ -171,6 +194,15 @@ module tb_arith;
               natural[column*delta+(lane+int'(shift_rotation[column]))%delta];
           expected_inverse[column*delta+(lane+int'(shift_rotation[column]))%delta] =
               natural[column*delta+lane];
+        end
+      end
+
+      // An absent column only has to come back to its own lanes
+      for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+        if (!entry_present(shift_rotation[symbol/delta])) begin
+          expected_forward[symbol] = checked[symbol];
+          expected_inverse[symbol] = unrotated[symbol];
+          absent_lanes++;
         end
       end
       for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
@@ -208,7 +240,14 @@ module tb_arith;
       end
     end
     if (ksel_supported(ksel))
-      $display("shift network K=%0d: %0d lanes checked", columns_of(ksel), checked_lanes);
+      $display(
+          "shift network K=%0d: %0d lanes checked, %0d of them absent",
+          columns_of(
+              ksel
+          ),
+          checked_lanes,
+          absent_lanes
+      );
     else
       $display(
           "shift network K=%0d: unsupported, %0d rows free of X", columns_of(ksel), checked_lanes
@@ -218,6 +257,7 @@ module tb_arith;
   // Record expansion
   ksel_e expand_ksel;
   logic [OFFSET_W-1:0] expand_offset;
+  columns_t expand_in_use;
   summaries_t expand_summary;
   logic [SLOT_SYMBOLS-1:0] expand_sign;
   messages_t expand_c2v;
@@ -225,6 +265,7 @@ module tb_arith;
   hv_check_expand expand (
       .ksel(expand_ksel),
       .offset(expand_offset),
+      .in_use(expand_in_use),
       .summary(expand_summary),
       .sign(expand_sign),
       .c2v(expand_c2v)
@@ -238,6 +279,7 @@ module tb_arith;
     for (int trial = 0; trial < EXPAND_TRIALS; trial++) begin
       expand_ksel   = ksel;
       expand_offset = OFFSET_W'($urandom);
+      expand_in_use = random_in_use();
       for (int entry = 0; entry < GROUP_LANES; entry++) begin
         expand_summary[entry].min1 = MAG_W'($urandom);
         expand_summary[entry].min2 = MAG_W'($urandom);
@@ -265,6 +307,7 @@ module tb_arith;
             column,
             int'(expand_offset)
         );
+        if (!expand_in_use[column]) expected = unused_c2v(expected);
         if (expand_c2v[symbol] !== expected)
           fail($sformatf(
                "expand K=%0d symbol %0d: %0h, expected %0h",
@@ -290,6 +333,7 @@ module tb_arith;
   logic advance;
   ksel_e cn_ksel;
   logic [OFFSET_W-1:0] cn_offset;
+  columns_t cn_in_use;
   messages_t v2c;
   summaries_t summary;
   logic [SLOT_SYMBOLS-1:0] sign;
@@ -301,6 +345,7 @@ module tb_arith;
       .advance(advance),
       .ksel(cn_ksel),
       .offset(cn_offset),
+      .in_use(cn_in_use),
       .v2c(v2c),
       .summary(summary),
       .sign(sign),
@@ -309,6 +354,7 @@ module tb_arith;
 
   int rows_per_ksel[KSELS];
   int tied_checks;
+  int unused_edges;
 
   task automatic check_row(cn_input_t row);
     reference_check_t expected;
@@ -367,6 +413,10 @@ module tb_arith;
           symbol / delta,
           int'(row.offset)
       );
+      if (!row.in_use[symbol/delta]) begin
+        expected_c2v = unused_c2v(expected_c2v);
+        unused_edges++;
+      end
       if (sign[symbol] !== row.v2c[symbol][MSG_W-1])
         fail($sformatf("sign K=%0d symbol %0d", columns_of(row.ksel), symbol));
       if (c2v[symbol] !== expected_c2v)
@@ -389,7 +439,8 @@ module tb_arith;
     int gap;
     cn_ksel = KSEL_6;
     cn_offset = '0;
-    v2c = '0;
+    cn_in_use = '0;
+    v2c = {SLOT_SYMBOLS{1'b0, MAG_W'(MAG_MAX)}};
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -409,12 +460,20 @@ module tb_arith;
       end
       cn_ksel = ksel_e'($urandom_range(KSELS - 1));
       cn_offset = OFFSET_W'($urandom);
+      cn_in_use = random_in_use();
       v2c = random_messages();
+
+      // Columns out of use send neutral messages
+      if (ksel_supported(cn_ksel)) begin
+        for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+          if (!cn_in_use[column_of(symbol, cn_ksel)]) v2c[symbol] = {1'b0, MAG_W'(MAG_MAX)};
+        end
+      end
 
       @(posedge clk);
       if (advance) begin
         for (int stage = CN_LATENCY - 1; stage > 0; stage--) history[stage] = history[stage-1];
-        history[0] = '{ksel: cn_ksel, offset: cn_offset, v2c: v2c};
+        history[0] = '{ksel: cn_ksel, offset: cn_offset, in_use: cn_in_use, v2c: v2c};
         advances++;
       end
     end
@@ -436,7 +495,8 @@ module tb_arith;
             rows_per_ksel[kind]
         );
     end
-    $display("check-node array: %0d checks with min1 = min2", tied_checks);
+    $display("check-node array: %0d checks with min1 = min2, %0d edges out of use", tied_checks,
+             unused_edges);
   endtask
 
   initial begin

@@ -3,7 +3,11 @@ module hv_cn_array_checker (
     input logic clk,
     input logic rst_n,
     input logic advance,
+    input hv_pkg::ksel_e ksel,
+    input logic [hv_pkg::MAX_COLUMNS-1:0] in_use,
+    input logic [hv_pkg::SLOT_SYMBOLS-1:0][hv_pkg::MSG_W-1:0] v2c,
     input hv_pkg::ksel_e check_ksel,
+    input logic [hv_pkg::MAX_COLUMNS-1:0] check_in_use,
     input hv_pkg::check_summary_t [hv_pkg::GROUP_LANES-1:0] summary,
     input logic [hv_pkg::SLOT_SYMBOLS-1:0] sign,
     input logic [hv_pkg::SLOT_SYMBOLS-1:0][hv_pkg::MSG_W-1:0] c2v
@@ -11,6 +15,7 @@ module hv_cn_array_checker (
   import hv_pkg::*;
 
   localparam int unsigned LATENCY = 2;
+  localparam logic [MSG_W-1:0] NEUTRAL = {1'b0, MAG_W'(MAG_MAX)};
   localparam int unsigned FILL_W = $clog2(LATENCY + 1);
 
   default clocking @(posedge clk);
@@ -65,13 +70,39 @@ module hv_cn_array_checker (
     else $error("check %0d: position %0d for K = %0d", check, summary[check].position, columns);
   end
 
+  // Columns out of use: neutral in, sign 0 and magnitude 0 out
+  logic [SLOT_SYMBOLS-1:0] input_unused;
+  logic [SLOT_SYMBOLS-1:0] output_unused;
+
+  always_comb begin
+    for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+      input_unused[symbol]  = ksel_supported(ksel) && !in_use[column_of(symbol, ksel)];
+      output_unused[symbol] = supported && !check_in_use[column_of(symbol, check_ksel)];
+    end
+  end
+
+  for (genvar symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin : g_symbol
+    unused_column_neutral :
+    assert property (advance && input_unused[symbol] |-> v2c[symbol] == NEUTRAL)
+    else $error("symbol %0d: v2c %0h of a column out of use", symbol, v2c[symbol]);
+
+    unused_column_silent :
+    assert property (loaded && output_unused[symbol] |->
+        !sign[symbol] && c2v[symbol][MAG_W-1:0] == '0)
+    else $error("symbol %0d: sign %b, c2v %0h out of use", symbol, sign[symbol], c2v[symbol]);
+  end
+
 endmodule
 
 bind hv_cn_array hv_cn_array_checker cn_array_checker (
     .clk(clk),
     .rst_n(rst_n),
     .advance(advance),
+    .ksel(ksel),
+    .in_use(in_use),
+    .v2c(v2c),
     .check_ksel(check_ksel),
+    .check_in_use(check_in_use),
     .summary(summary),
     .sign(sign),
     .c2v(c2v)
