@@ -25,6 +25,7 @@ module tb_stage;
     input int modulus,
     input int offset,
     input int pattern,
+    input int shape,
     output bit [IMAGE_BITS-1:0] image
   );
   import "DPI-C" function int tb_frame_make(
@@ -122,6 +123,8 @@ module tb_stage;
   profile_t profile_of[MAX_PROFILES];
   int profile_list[$];
   int alternate_list[2][$];
+  int irregular_list[$];
+  int profile_count;
 
   function automatic profile_t parse_profile(bit [IMAGE_BITS-1:0] image);
     profile_t profile;
@@ -148,9 +151,21 @@ module tb_stage;
     return int'(columns_of(profile_of[index].ksel));
   endfunction
 
+  function automatic bit profile_irregular(int index);
+    for (int j = 0; j < ROWS; j++) begin
+      for (int k = 0; k < profile_columns(index); k++) begin
+        if (!entry_present(profile_of[index].rotation[j][k])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int add_profile(bit [IMAGE_BITS-1:0] image);
     int index = tb_profile_add(image);
-    if (index >= 0) profile_of[index] = parse_profile(image);
+    if (index >= 0) begin
+      profile_of[index] = parse_profile(image);
+      profile_count++;
+    end
     return index;
   endfunction
 
@@ -176,8 +191,9 @@ module tb_stage;
       index = add_profile(image);
       if (index >= 0) begin
         profile_list.push_back(index);
-        $display("profile %0d from %s: K %0d, M %0d", index, path, profile_columns(index),
-                 profile_of[index].modulus);
+        if (profile_irregular(index)) irregular_list.push_back(index);
+        $display("profile %0d from %s: K %0d, M %0d%s", index, path, profile_columns(index),
+                 profile_of[index].modulus, profile_irregular(index) ? ", irregular" : "");
       end else begin
         $display("profile %s skipped: rule %0d of this build", path, -index);
       end
@@ -185,15 +201,16 @@ module tb_stage;
     $fclose(list);
   endtask
 
-  function automatic int make_profile(int ksel, int modulus, int pattern);
+  function automatic int make_profile(int ksel, int modulus, int pattern, int shape);
     bit [IMAGE_BITS-1:0] image;
-    int index = tb_profile_make(ksel, modulus, tb_random(8), pattern, image);
+    int index = tb_profile_make(ksel, modulus, tb_random(8), pattern, shape, image);
     if (index < 0) begin
       $display("could not make a profile for K %0d, M %0d", 6 * (ksel + 1), modulus);
       errors++;
       return 0;
     end
     profile_of[index] = parse_profile(image);
+    profile_count++;
     return index;
   endfunction
 
@@ -201,10 +218,17 @@ module tb_stage;
     int high = MAX_MEMORY + 1;
     for (int ksel = 0; ksel < 4; ksel++) begin
       if (!ksel_supported(ksel_e'(ksel))) continue;
-      profile_list.push_back(make_profile(ksel, 27 + tb_random(high - 26), 0));
-      profile_list.push_back(make_profile(ksel, high, 0));
-      alternate_list[0].push_back(make_profile(ksel, high - tb_random(high - 26), 1));
-      alternate_list[1].push_back(make_profile(ksel, high - tb_random(high - 26), 2));
+      profile_list.push_back(make_profile(ksel, 27 + tb_random(high - 26), 0, 0));
+      profile_list.push_back(make_profile(ksel, high, 0, 0));
+      alternate_list[0].push_back(make_profile(ksel, high - tb_random(high - 26), 1, 0));
+      alternate_list[1].push_back(make_profile(ksel, high - tb_random(high - 26), 2, 0));
+    end
+
+    // Irregular profiles go last, so that the regular ones keep their draws
+    for (int ksel = 0; ksel < 4; ksel++) begin
+      if (!ksel_supported(ksel_e'(ksel))) continue;
+      irregular_list.push_back(make_profile(ksel, 27 + tb_random(high - 26), 0, 1));
+      irregular_list.push_back(make_profile(ksel, high, 0, 2));
     end
   endtask
 
@@ -212,6 +236,7 @@ module tb_stage;
   plan_t plan[$];
   int frames_made;
   int frames_per_k[4];
+  int irregular_frames;
 
   task automatic add_empty(int count, int advance_percent);
     for (int n = 0; n < count; n++) begin
@@ -275,6 +300,7 @@ module tb_stage;
     record.profile = profile_of[profile];
     frames_made++;
     frames_per_k[profile_of[profile].ksel]++;
+    if (profile_irregular(profile)) irregular_frames++;
 
     for (int slot = 0; slot < length; slot++) begin
       plan_t entry;
@@ -313,6 +339,16 @@ module tb_stage;
     return list[tb_random(list.size())];
   endfunction
 
+  // A regular profile whose memory differs from the given one, if a few draws find one
+  function automatic int pick_other_memory(int memory);
+    int profile = pick(profile_list);
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      if (tb_profile_memory(profile) != memory && !profile_irregular(profile)) break;
+      profile = pick(profile_list);
+    end
+    return profile;
+  endfunction
+
   // +short keeps every directed case but fewer of each, for slow simulators
   task automatic build_plan();
     int all_profiles[$];
@@ -321,11 +357,15 @@ module tb_stage;
     int alternating_frames = short_plan ? 12 : 24;
     int minimum_frames = short_plan ? 24 : 40;
     int random_frames = short_plan ? 6 : 24;
+    int irregular_pairs = short_plan ? 8 : 16;
     all_profiles = profile_list;
     for (int side = 0; side < 2; side++) begin
       for (int n = 0; n < alternate_list[side].size(); n++) begin
         all_profiles.push_back(alternate_list[side][n]);
       end
+    end
+    foreach (irregular_list[n]) begin
+      if (!(irregular_list[n] inside {profile_list})) all_profiles.push_back(irregular_list[n]);
     end
 
     // Old slots in the window from frames before the ones that matter
@@ -365,6 +405,27 @@ module tb_stage;
       add_frame(profile, MIN_FRAME, random_shorten(profile, MIN_FRAME), 0, 100);
     end
     add_gap(4, 70);
+
+    // Irregular frames back to back with regular frames of another memory, both shortened
+    for (int n = 0; n < irregular_pairs; n++) begin
+      int irregular = pick(irregular_list);
+      int regular = pick_other_memory(tb_profile_memory(irregular));
+      int length = MIN_FRAME + tb_random(80);
+      add_frame(irregular, length, random_shorten(irregular, length), int'(n % 3 == 0), 100);
+      length = MIN_FRAME + tb_random(80);
+      add_frame(regular, length, random_shorten(regular, length), 0, 100);
+    end
+    add_gap(4, 70);
+
+    // Irregular frames no longer than their memory, which carry no data
+    foreach (irregular_list[n]) begin
+      int profile = irregular_list[n];
+      int memory = tb_profile_memory(profile);
+      if (memory >= int'(MIN_FRAME)) begin
+        add_frame(profile, MIN_FRAME + tb_random(memory - MIN_FRAME + 1), 0, 1, 90);
+        add_gap(1, 90);
+      end
+    end
 
     // Random frames, random gaps and stalls
     for (int n = 0; n < random_frames; n++) begin
@@ -514,9 +575,10 @@ module tb_stage;
     load_profile_files();
     make_profiles();
     build_plan();
-    $display("seed %0d: %0d profiles, %0d frames (K 6/12/18/24: %0d/%0d/%0d/%0d), %0d slots", seed,
-             profile_list.size() + alternate_list[0].size() + alternate_list[1].size(), frames_made,
-             frames_per_k[0], frames_per_k[1], frames_per_k[2], frames_per_k[3], plan.size());
+    $display(
+        "seed %0d: %0d profiles, %0d frames (K 6/12/18/24: %0d/%0d/%0d/%0d, %0d irregular), %0d slots",
+        seed, profile_count, frames_made, frames_per_k[0], frames_per_k[1], frames_per_k[2],
+        frames_per_k[3], irregular_frames, plan.size());
 
     rst_n = 1'b0;
     flow.advance_next = 1'b0;

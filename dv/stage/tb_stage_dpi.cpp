@@ -13,6 +13,7 @@ namespace {
 constexpr int kPosteriorBits = 8;
 constexpr int kSummaryBits = 16;
 constexpr int kReportLimit = 20;
+constexpr int kAbsentRotation = 31;
 
 struct Frame {
   int profile = 0;
@@ -134,6 +135,54 @@ bool column_delays(int modulus, int zero_row, int delay[HV_ROWS]) {
   return false;
 }
 
+// Absent entries of an irregular profile, absent[j][k] for k < columns. Shape 1 leaves one entry
+// out of about half the columns, shape 2 leaves one row with its parity column and one or two
+// others where K allows. Rules 5 to 7 hold: parity entries stay, every column keeps two entries
+// and every row two columns.
+void absent_entries(int columns, int shape, bool absent[HV_ROWS][HV_MAX_COLUMNS]) {
+  std::memset(absent, 0, sizeof(bool) * HV_ROWS * HV_MAX_COLUMNS);
+  int parity_row[HV_MAX_COLUMNS];
+  for (int k = 0; k < columns; k++) {
+    parity_row[k] = -1;
+    for (int i = 0; i < HV_ROWS; i++)
+      if (k == parity_column(columns, i)) parity_row[k] = i;
+  }
+
+  if (shape == 2) {
+    int sparse = draw(HV_ROWS);
+    int kept = draw_between(1, 2);
+    for (int k = 0; k < columns; k++)
+      if (k != parity_column(columns, sparse)) absent[sparse][k] = true;
+    while (kept > 0) {
+      int k = draw(columns);
+      if (absent[sparse][k]) {
+        absent[sparse][k] = false;
+        kept--;
+      }
+    }
+  }
+
+  // One more entry out of some columns that still have three
+  for (int k = 0; k < columns; k++) {
+    bool full = !absent[0][k] && !absent[1][k] && !absent[2][k];
+    if (!full || draw(2) == 0) continue;
+    int j = draw(HV_ROWS);
+    if (j != parity_row[k]) absent[j][k] = true;
+  }
+
+  // Every row keeps two columns
+  for (int j = 0; j < HV_ROWS; j++) {
+    int present = 0;
+    for (int k = 0; k < columns; k++) present += !absent[j][k];
+    for (int k = 0; k < columns && present < 2; k++) {
+      if (absent[j][k]) {
+        absent[j][k] = false;
+        present++;
+      }
+    }
+  }
+}
+
 }  // namespace
 
 extern "C" {
@@ -158,13 +207,16 @@ int tb_profile_add(const svBitVecVal *image) {
 
 // Legal profile of degree 6 * (ksel + 1). Pattern 0 mixes columns with and without a delay-0 tap
 // at random, 1 gives the even information columns a delay-0 tap and the odd ones none, 2 the
-// reverse. Returns the profile's index, or -1 when the modulus is too small.
-int tb_profile_make(int ksel, int modulus, int offset, int pattern, svBitVecVal *image) {
+// reverse. Shape 0 is regular, and shapes 1 and 2 leave entries out as absent_entries does.
+// Returns the profile's index, or -1 when the modulus is too small.
+int tb_profile_make(int ksel, int modulus, int offset, int pattern, int shape, svBitVecVal *image) {
   int columns = 6 * (ksel + 1);
   int delta = build.symbols / columns;
   bool three_fit = modulus - 1 >= 12 + 2 * 12 + 3;
   uint32_t words[32] = {0};
   words[0] = 1u | (uint32_t(ksel) << 4) | (uint32_t(modulus) << 8) | (uint32_t(offset) << 16);
+  bool absent[HV_ROWS][HV_MAX_COLUMNS] = {};
+  if (shape != 0) absent_entries(columns, shape, absent);
 
   for (int k = 0; k < HV_MAX_COLUMNS; k++) {
     int zero_row = -2;
@@ -190,7 +242,7 @@ int tb_profile_make(int ksel, int modulus, int offset, int pattern, svBitVecVal 
       words[byte / 4] |= uint32_t(mother & 0xff) << (8 * (byte % 4));
 
       int entry = HV_MAX_COLUMNS * j + k;
-      int rotation = k < columns ? draw(delta) : draw(32);
+      int rotation = k < columns ? (absent[j][k] ? kAbsentRotation : draw(delta)) : draw(32);
       words[19 + entry / 6] |= uint32_t(rotation) << (5 * (entry % 6));
     }
   }
