@@ -103,6 +103,9 @@ bool run(const std::string &cases_directory) {
     }
   }
   checker.expect(!profiles.empty(), "profile images found under " + cases_directory);
+  std::vector<TestProfile> irregular = irregular_variants(profiles);
+  checker.expect(!irregular.empty(), "irregular images made");
+  profiles.insert(profiles.end(), irregular.begin(), irregular.end());
 
   struct Group {
     const char *name;
@@ -118,6 +121,8 @@ bool run(const std::string &cases_directory) {
       {"short frames", test_short_frames},
       {"channel", [](Checker &c, const std::vector<TestProfile> &) { test_channel(c); }},
       {"noisy decode", test_noisy_decode},
+      {"reference stage", test_reference_stage},
+      {"regular digests", test_regular_digests},
   };
   for (const Group &group : groups) {
     int passed = checker.passed();
