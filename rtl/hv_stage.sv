@@ -143,15 +143,23 @@ module hv_stage
   end
 
   // An absent edge drops out of the arithmetic only. The window still takes in_frame, so its tap
-  // reads and writes back its words as a present one would.
-  always_comb begin
-    for (int row = 0; row < ROWS; row++) begin
-      for (int column = 0; column < MAX_COLUMNS; column++) begin
-        in_use[row][column] = in_frame[row][column] &&
-            entry_present(profile[0].rotation[row][column]);
+  // reads and writes back its words as a present one would. The entries of the newest record are
+  // decoded as it is pushed, because the record queue's newest select already has a large load.
+  logic [ROWS-1:0][MAX_COLUMNS-1:0] newest_present;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      newest_present <= '0;
+    end else if (record_push) begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int column = 0; column < MAX_COLUMNS; column++) begin
+          newest_present[row][column] <= entry_present(in_record.profile.rotation[row][column]);
+        end
       end
     end
   end
+
+  assign in_use = in_frame & newest_present;
 
   assign forced_distance = distance_t'(step_q[0].tag.index) -
       distance_t'(records[newest].forced_slot);
