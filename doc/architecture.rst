@@ -107,6 +107,18 @@ least 12 slots apart while the loop from read to write-back takes 8 advances.
 So every read sees the previous update, and the stage equals a sequential
 decoder that runs check slots 0 to N - 1 in order.
 
+An absent entry of an irregular profile changes the arithmetic only, never the
+window's accesses. Each check slot carries an in-use mask per row and column,
+the frame mask with the absent entries cleared. The present entries of a frame
+are decoded once, as its record enters the stage. An edge out of use sends the
+neutral v2c message (sign 0, magnitude 31), and the old and new
+check-to-variable values of its lanes get magnitude 0, so the update returns
+the posterior that was read. The tap still reads and writes back its words, and
+the absent column's lanes go back unchanged. Both rotators of a row see the
+same rotation field, so the marker 31 moves the column's lanes out and back to
+their own places. The mask joins the position compare of the record expansion,
+which keeps it off the path from the check nodes' degree select to the update.
+
 A frame's profile record arrives with its first slot. The stage keeps at most
 four records. The entering slot's frame always uses the newest, the record is
 copied out with the frame's first slot when that slot leaves, and the entry is
