@@ -111,18 +111,6 @@ rotates after its read and rotates back before its write-back. This costs a
 second rotator per row, and in exchange no slot ever carries the rotation of
 its last tap, which near a frame's end would depend on which taps ran.
 
-An absent entry is handled like a tap before the frame, except that its tap
-still reads and writes its window words. The stage ANDs the frame mask with
-the presence of each entry (a compare of the rotation field with 31) when the
-check slot enters, and passes this in-use mask to the variable nodes, which
-send the neutral message (sign 0, magnitude 31), and to both check-to-variable
-expanders, which give the edge magnitude 0. With both the old and the new
-message at zero, the update returns the posterior unchanged, so the absent
-column is written back as it was read. The forward and inverse rotators see
-the same rotation field, so its lanes come back to their own places even with
-the marker in it. The mask joins the position compare of the expander, which
-is ready before the minima, so it adds no logic level on the check-node path.
-
 Three rows of one check slot never touch the same variable, because a column's
 three delays differ, and the spacing rule puts two touches of a variable at
 least 12 slots apart while the loop from read to write-back takes 8 advances.
