@@ -16,9 +16,9 @@ package tb_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h0FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
 
@@ -27,6 +27,7 @@ package tb_pkg;
   localparam int unsigned BUILD_STATISTICS = 21;
   localparam int unsigned BUILD_SHORTENING = 22;
   localparam int unsigned BUILD_SOFT_OUTPUT = 23;
+  localparam int unsigned BUILD_ABSENT_ENTRIES = 28;
   localparam int unsigned MAX_WAIT_STATES = 2;
   localparam int unsigned COMMIT_LIMIT = 4096;
   localparam int unsigned REPORT_LIMIT = 40;

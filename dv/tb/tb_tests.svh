@@ -199,6 +199,8 @@ class tb_tests;
     // Reset values
     env.check_register(ADDR_ID, ID_VALUE, "ID");
     env.check_register(ADDR_BUILD, env.build_value(), "BUILD");
+    env.check_register(ADDR_BUILD, 32'h1 << BUILD_ABSENT_ENTRIES, "BUILD absent entries",
+                       32'h1 << BUILD_ABSENT_ENTRIES);
     env.check_register(ADDR_CTRL, '0, "CTRL");
     env.check_register(ADDR_STATUS, '0, "STATUS");
     env.check_register(ADDR_IRQ_STATUS, '0, "IRQ_STATUS");
