@@ -24,6 +24,11 @@ constexpr int kLlrBits = 5;
 constexpr int kMinFrame = 32;
 constexpr int kMaxFrame = 4096;
 
+// Rotation field of an absent entry, and the fields of the table image
+constexpr uint32_t kAbsent = 31;
+constexpr int kRotationWord = 19;
+constexpr int kRotationBits = 5;
+
 // Status fields of dec_out_tuser
 constexpr int kUncorrectableBit = 16;
 constexpr int kDescInvalidBit = 17;
@@ -71,6 +76,7 @@ struct DecoderJob {
   int slots = 0;
   int last_slot = -1;
   int flags = 0;
+  int code_weight = -1;        // model syndrome weight of code, -1 when unknown
   std::vector<uint8_t> info;  // model decision, B bits
   std::vector<int8_t> soft;   // model soft values, B values
   hv_frame_status status{};
@@ -92,6 +98,7 @@ std::vector<Image> images;
 uint32_t shadow[kBanks][kProfiles][kWords];
 bool known[kBanks][kProfiles][kWords];
 hv_profile committed[kBanks][kProfiles];
+int committed_absent[kBanks][kProfiles];
 std::map<int, DecoderJob> decoder_jobs;
 std::map<int, EncoderJob> encoder_jobs;
 std::map<std::pair<int, int>, int> shifted_images;
@@ -138,6 +145,37 @@ void clear_vector(svBitVecVal *vector, int bits) {
 int delta_of(const hv_profile &profile) { return build.symbols / profile.k; }
 
 int parity_column(int columns, int row) { return (columns / build.lane_groups) * (build.lane_groups - 2 + row) - 1; }
+
+bool entry_absent(const hv_profile &profile, int row, int column) { return uint32_t(profile.rotation[row][column]) == kAbsent; }
+
+// Rotation fields of a table image
+uint32_t rotation_field(const uint32_t *words, int row, int column) {
+  int entry = HV_MAX_COLUMNS * row + column;
+  return (words[kRotationWord + entry / 6] >> (kRotationBits * (entry % 6))) & 0x1fu;
+}
+
+void set_rotation_field(uint32_t *words, int row, int column, uint32_t value) {
+  int entry = HV_MAX_COLUMNS * row + column;
+  uint32_t &word = words[kRotationWord + entry / 6];
+  int position = kRotationBits * (entry % 6);
+  word = (word & ~(0x1fu << position)) | ((value & 0x1fu) << position);
+}
+
+bool columns_supported(int columns) {
+  return build.symbols % columns == 0 && columns % build.lane_groups == 0;
+}
+
+// K of a table image, from its KSEL
+int image_columns(const uint32_t *words) { return 6 * (int((words[0] >> 4) & 3) + 1); }
+
+// Absent entries (j, k) with k < K of a table image
+int absent_entries(const uint32_t *words) {
+  int count = 0;
+  for (int j = 0; j < HV_ROWS; j++)
+    for (int k = 0; k < image_columns(words); k++)
+      if (rotation_field(words, j, k) == kAbsent) count++;
+  return count;
+}
 
 bool same_profile(const hv_profile &a, const hv_profile &b) {
   if (a.enabled != b.enabled) return false;
@@ -198,9 +236,11 @@ bool read_image(const std::string &path, Image *image) {
   return count == kWords;
 }
 
-// Symbol and slot of the variable on edge (row, column) of check (row, slot, lane)
+// Symbol and slot of the variable on edge (row, column) of check (row, slot, lane), false for an
+// absent entry or a slot before the frame
 bool edge_variable(const hv_profile &profile, int row, int slot, int lane, int column, int *variable_slot,
                    int *symbol) {
+  if (entry_absent(profile, row, column)) return false;
   int delta = delta_of(profile);
   *variable_slot = slot - profile.delay[row][column];
   *symbol = column * delta + (lane + profile.rotation[row][column]) % delta;
@@ -262,6 +302,7 @@ void tb_model_init(int layout) {
   std::memset(shadow, 0, sizeof shadow);
   std::memset(known, 0, sizeof known);
   std::memset(committed, 0, sizeof committed);
+  std::memset(committed_absent, 0, sizeof committed_absent);
 }
 
 int tb_slot_symbols() { return build.symbols; }
@@ -333,10 +374,7 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
           int modulus = (draw >> 42 & 1) ? build.max_memory + 2 : 1;
           trial.words[0] = (trial.words[0] & ~(0x7fu << 8)) | (uint32_t(modulus) << 8);
         } else {
-          int entry = HV_MAX_COLUMNS * row + column;
-          int value = delta + int((draw >> 16) % uint64_t(32 - delta));
-          uint32_t &word = trial.words[19 + entry / 6];
-          word = (word & ~(0x1fu << (5 * (entry % 6)))) | (uint32_t(value) << (5 * (entry % 6)));
+          set_rotation_field(trial.words, row, column, uint32_t(delta) + uint32_t((draw >> 16) % (kAbsent - delta)));
         }
         break;
       case 2: {
@@ -349,9 +387,38 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
       case 3:
         set_delay(1 + int((draw >> 16) % 11));
         break;
-      default:
+      case 4:
         set_delay(int((draw >> 16) % uint64_t(profile.modulus)));
         break;
+      case 5:
+        set_rotation_field(trial.words, row, parity_column(columns, row), kAbsent);
+        break;
+      case 6: {
+        // One present entry left in the column, the parity entry where the column has one
+        int kept = int((draw >> 16) % HV_ROWS);
+        for (int i = 0; i < HV_ROWS; i++)
+          if (column == parity_column(columns, i)) kept = i;
+        for (int j = 0; j < HV_ROWS; j++) {
+          uint32_t rotation = uint32_t((draw >> (24 + 5 * j)) % uint64_t(delta));
+          if (j != kept) set_rotation_field(trial.words, j, column, kAbsent);
+          else if (rotation_field(trial.words, j, column) == kAbsent) set_rotation_field(trial.words, j, column, rotation);
+        }
+        break;
+      }
+      case 7:
+        // Only the parity column left in the row; the other rows get every entry, so that each
+        // column keeps two
+        for (int k = 0; k < columns; k++) {
+          for (int j = 0; j < HV_ROWS; j++) {
+            uint32_t rotation = uint32_t(splitmix(&state) % uint64_t(delta));
+            bool present = j != row || k == parity_column(columns, row);
+            if (!present) set_rotation_field(trial.words, j, k, kAbsent);
+            else if (rotation_field(trial.words, j, k) == kAbsent) set_rotation_field(trial.words, j, k, rotation);
+          }
+        }
+        break;
+      default:
+        return -1;
     }
     if (rule != 1 && column >= columns) continue;
     hv_profile check;
@@ -364,6 +431,82 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
   }
   return -1;
 }
+
+// New image: a copy with the rotation field of one entry between delta and the absent marker, which
+// rule 1 refuses, or -1
+int tb_image_rotation_above(int image, unsigned long long seed) {
+  uint64_t state = seed;
+  Image trial = images.at(size_t(image));
+  int columns = image_columns(trial.words);
+  if (!columns_supported(columns)) return -1;
+  int delta = build.symbols / columns;
+  uint64_t draw = splitmix(&state);
+  int row = int(draw % HV_ROWS);
+  int column = int((draw >> 8) % uint64_t(columns));
+  set_rotation_field(trial.words, row, column, uint32_t(delta) + uint32_t((draw >> 16) % (kAbsent - delta)));
+  trial.name += "_rotation";
+  trial.shift_chosen = true;
+  images.push_back(trial);
+  return int(images.size()) - 1;
+}
+
+// New image: an irregular copy that meets every rule, or -1. One row keeps two or three columns,
+// its parity column among them, so that most columns have degree 2, and a few more entries of
+// degree-3 columns are left out where the other rows keep two columns or more.
+int tb_image_thin(int image, unsigned long long seed) {
+  uint64_t state = seed;
+  const Image &base = images.at(size_t(image));
+  int columns = image_columns(base.words);
+  if (!columns_supported(columns)) return -1;
+
+  for (int attempt = 0; attempt < 100; attempt++) {
+    Image trial = base;
+    bool present[HV_ROWS][HV_MAX_COLUMNS];
+    int column_degree[HV_MAX_COLUMNS] = {};
+    int row_degree[HV_ROWS] = {};
+    for (int j = 0; j < HV_ROWS; j++) {
+      for (int k = 0; k < columns; k++) {
+        present[j][k] = rotation_field(trial.words, j, k) != kAbsent;
+        column_degree[k] += present[j][k];
+        row_degree[j] += present[j][k];
+      }
+    }
+    auto leave_out = [&](int j, int k) {
+      if (!present[j][k] || k == parity_column(columns, j) || column_degree[k] <= 2 || row_degree[j] <= 2) return;
+      present[j][k] = false;
+      column_degree[k]--;
+      row_degree[j]--;
+      set_rotation_field(trial.words, j, k, kAbsent);
+    };
+
+    // Low-degree row
+    int low = int(splitmix(&state) % HV_ROWS);
+    int keep = 2 + int(splitmix(&state) % 2);
+    for (int n = 0; n < 4 * columns && row_degree[low] > keep; n++) leave_out(low, int(splitmix(&state) % uint64_t(columns)));
+
+    // A few more entries
+    int more = 1 + int(splitmix(&state) % uint64_t(columns / 3));
+    for (int n = 0; n < 8 * columns && more > 0; n++) {
+      int j = int(splitmix(&state) % HV_ROWS);
+      int k = int(splitmix(&state) % uint64_t(columns));
+      int before = absent_entries(trial.words);
+      leave_out(j, k);
+      if (absent_entries(trial.words) != before) more--;
+    }
+
+    hv_profile check;
+    if (absent_entries(trial.words) > absent_entries(base.words) &&
+        hv_profile_from_words(&build, trial.words, &check) == 0) {
+      trial.name = base.name + "_thin";
+      images.push_back(trial);
+      return int(images.size()) - 1;
+    }
+  }
+  return -1;
+}
+
+// Entries left out of an image, counted over k < K
+int tb_image_absent(int image) { return absent_entries(images.at(size_t(image)).words); }
 
 // New image: a valid copy with another min-sum offset, or -1
 int tb_image_reoffset(int image) {
@@ -421,6 +564,7 @@ int tb_table_known(int bank, int profile, int word) { return known[bank][profile
 void tb_table_reset() {
   std::memset(known, 0, sizeof known);
   std::memset(committed, 0, sizeof committed);
+  std::memset(committed_absent, 0, sizeof committed_absent);
 }
 
 // Commit rules for a bank: returns the first failing rule of the lowest failing profile, or 0,
@@ -445,8 +589,10 @@ int tb_table_check(int bank, int *error_profile) {
 void tb_table_commit(int bank) {
   for (int p = 0; p < kProfiles; p++) {
     hv_profile profile{};
-    if (shadow[bank][p][0] & 1) hv_profile_from_words(&build, shadow[bank][p], &profile);
+    bool enabled = shadow[bank][p][0] & 1;
+    if (enabled) hv_profile_from_words(&build, shadow[bank][p], &profile);
     committed[bank][p] = profile;
+    committed_absent[bank][p] = enabled ? absent_entries(shadow[bank][p]) : 0;
   }
 }
 
@@ -458,6 +604,9 @@ int tb_table_stable(int bank, int active_bank, int profile) {
 }
 
 int tb_profile_enabled(int bank, int profile) { return committed[bank][profile].enabled; }
+
+// Absent entries of a committed profile; an irregular profile has at least one
+int tb_profile_absent(int bank, int profile) { return committed_absent[bank][profile]; }
 
 int tb_profile_same(int profile) { return same_profile(committed[0][profile], committed[1][profile]); }
 
@@ -497,6 +646,7 @@ void tb_dec_source(int id, int source, unsigned long long seed, int encoder_id) 
   long count = long(desc.length) * build.symbols;
   job->code = bit_vector(count);
   job->source_known = false;
+  job->code_weight = -1;
 
   if (source == kSourceEncoder) {
     EncoderJob *encoder = encoder_job(encoder_id);
@@ -507,6 +657,7 @@ void tb_dec_source(int id, int source, unsigned long long seed, int encoder_id) 
         encoder->desc.shorten == desc.shorten && same_profile(encoder->desc.profile, desc.profile)) {
       job->source = encoder->effective;
       job->source_known = true;
+      job->code_weight = hv_syndrome_weight(&build, &desc.profile, desc.length, job->code.data());
     }
     return;
   }
@@ -518,6 +669,13 @@ void tb_dec_source(int id, int source, unsigned long long seed, int encoder_id) 
   if (source == kSourceRandom) random_bits(job->source, desc.user_bits, &state);
   hv_encode(&build, &desc.profile, desc.length, desc.shorten, job->source.data(), job->code.data());
   job->source_known = true;
+  job->code_weight = hv_syndrome_weight(&build, &desc.profile, desc.length, job->code.data());
+}
+
+// Model syndrome weight of the codeword behind a job's LLRs, -1 when it has none
+int tb_dec_code_syndrome(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job ? job->code_weight : -1;
 }
 
 void tb_dec_channel(int id, int channel, double ebn0, unsigned long long seed) {

@@ -125,6 +125,15 @@ package tb_pkg;
     input int rule,
     input longint unsigned seed
   );
+  import "DPI-C" function int tb_image_rotation_above(
+    input int image,
+    input longint unsigned seed
+  );
+  import "DPI-C" function int tb_image_thin(
+    input int image,
+    input longint unsigned seed
+  );
+  import "DPI-C" function int tb_image_absent(input int image);
   import "DPI-C" function int tb_image_reoffset(input int image);
   import "DPI-C" function int tb_image_degree(
     input int image,
@@ -161,6 +170,10 @@ package tb_pkg;
     input int profile
   );
   import "DPI-C" function int tb_profile_enabled(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_profile_absent(
     input int bank,
     input int profile
   );
@@ -227,6 +240,7 @@ package tb_pkg;
     input int arg,
     input longint unsigned seed
   );
+  import "DPI-C" function int tb_dec_code_syndrome(input int id);
   import "DPI-C" function int tb_dec_finish(input int id);
   import "DPI-C" function int tb_dec_slots(input int id);
   import "DPI-C" function int tb_dec_last_slot(input int id);
