@@ -14,8 +14,13 @@ class tb_env;
   tb_scoreboard board;
   tb_coverage coverage;
 
-  // Profile images, and the image behind every table entry (-1 for a disabled entry)
+  // Profile images, and the image behind every table entry (-1 for a disabled entry). An
+  // irregular image has absent entries.
   int usable[$];
+  int irregular[$];
+  int regular[$];
+  protected int thinned;
+  protected bit thinned_made;
   int written_image[BANKS][PROFILES];
   int committed_image[BANKS][PROFILES];
   logic [APB_DATA_W-1:0] irq_enable;
@@ -85,8 +90,10 @@ class tb_env;
         continue;
       end
       usable.push_back(image);
+      if (tb_image_absent(image) > 0) irregular.push_back(image);
+      else regular.push_back(image);
     end
-    $display("profile images: %0d", usable.size());
+    $display("profile images: %0d, %0d of them irregular", usable.size(), irregular.size());
     return usable.size() > 0;
   endfunction
 
@@ -425,6 +432,69 @@ class tb_env;
     end
   endfunction
 
+  function int image_memory(int image);
+    return int'(tb_image_word(image, 0) >> 8 & 'h7f) - 1;
+  endfunction
+
+  // Irregular copy of the regular image of the largest memory, made by the testbench once, so that
+  // every build has an irregular profile whatever its images, and the full build one with a memory
+  // above 32; -1 when none was found
+  function int thin_image();
+    int base;
+    int pool [$];
+    if (thinned_made) return thinned;
+    thinned_made = 1'b1;
+    pool = regular.size() > 0 ? regular : usable;
+    base = pool[0];
+    foreach (pool[n]) if (image_memory(pool[n]) > image_memory(base)) base = pool[n];
+    thinned = tb_image_thin(base, random.next());
+    if (thinned < 0)
+      shared.error($sformatf(
+                   "testbench: no irregular copy of %s meets the rules", tb_image_name(base)));
+    else
+      $display(
+          "irregular copy %s: %0d absent entries", tb_image_name(thinned), tb_image_absent(thinned)
+      );
+    return thinned;
+  endfunction
+
+  // Tables of both kinds: about half the entries irregular, the testbench's own irregular copy
+  // among them, the others regular images
+  function void choose_mixed_entries(int count, output int entries[PROFILES]);
+    int picks[$];
+    int pool [$];
+    int order[$];
+    int pick;
+    if (thin_image() >= 0) picks.push_back(thin_image());
+    pool = irregular;
+    while (picks.size() < (count + 1) / 2 && pool.size() > 0) begin
+      pick = random.below(pool.size());
+      picks.push_back(pool[pick]);
+      pool.delete(pick);
+    end
+    pool.delete();
+    while (picks.size() < count) begin
+      if (pool.size() == 0) pool = regular.size() > 0 ? regular : usable;
+      pick = random.below(pool.size());
+      picks.push_back(pool[pick]);
+      pool.delete(pick);
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      entries[p] = -1;
+      order.push_back(p);
+    end
+    foreach (picks[n]) begin
+      if (order.size() == 0) break;
+      pick = random.below(order.size());
+      entries[order[pick]] = picks[n];
+      order.delete(pick);
+    end
+  endfunction
+
+  function bit profile_irregular(int profile);
+    return tb_profile_absent(shared.active_bank, profile) > 0;
+  endfunction
+
   task setup_tables(int count = PROFILES - 1);
     int entries[PROFILES];
     choose_entries(count, entries);
@@ -490,6 +560,8 @@ class tb_env;
   // Prediction, after any change to the LLRs
   function void finish_dec(tb_dec_job job);
     bit [DEC_USER_W-1:0] user;
+    dec_status_t status;
+    int weight;
     job.beats = tb_dec_finish(job.id);
     job.slots = tb_dec_slots(job.id);
     job.last_slot = tb_dec_last_slot(job.id);
@@ -500,6 +572,20 @@ class tb_env;
     job.corrected_zeros = longint'(tb_dec_corrected(job.id, 1));
     tb_dec_user(job.id, user);
     job.user = user;
+
+    // Every codeword behind a frame, from the model's encoder or from enc_out, has zero syndrome,
+    // and so has a noiseless frame of one after decoding
+    weight   = tb_dec_code_syndrome(job.id);
+    if (weight > 0)
+      shared.error($sformatf(
+                   "the codeword behind %s has syndrome weight %0d", job.describe(), weight));
+    status = user;
+    if (job.exact() && status.syndrome_weight != 0)
+      shared.error($sformatf(
+                   "model: noiseless %s decodes with syndrome weight %0d",
+                   job.describe(),
+                   status.syndrome_weight
+                   ));
   endfunction
 
   function tb_enc_job make_enc(int profile, int length, int shorten, shape_e shape, int arg,

@@ -320,8 +320,12 @@ class tb_tests;
   // Random traffic with stalls on every stream
 
   task test_random();
+    int entries[PROFILES];
     if (frames == 0) frames = 30;
-    env.setup_tables(PROFILES - 1);
+    if (env.irregular.size() == 0) env.shared.error("no irregular profile image for this build");
+    env.choose_mixed_entries(PROFILES - 1, entries);
+    env.load_bank(entries);
+    env.commit();
     random_stalls(40, 12);
     stop_generators = 1'b0;
     fork
@@ -340,6 +344,131 @@ class tb_tests;
       end
     join
     env.drain();
+    irregular_back_to_back();
+    irregular_noiseless();
+  endtask
+
+  // Frames of each irregular profile alternate with frames of a regular profile of another memory,
+  // with continuous LLR input
+  task irregular_back_to_back();
+    int irregular_profiles[$];
+    int partners[$];
+    int candidates[$];
+    int bank;
+    int memory;
+    int profile;
+    int length;
+    int shorten;
+    int n;
+    channel_e channel;
+    bank = env.shared.active_bank;
+    for (int p = 0; p < PROFILES; p++) begin
+      if (tb_profile_enabled(bank, p) == 0 || !env.profile_irregular(p)) continue;
+      memory = tb_profile_memory(bank, p);
+      candidates.delete();
+      for (int q = 0; q < PROFILES; q++) begin
+        if (tb_profile_enabled(bank, q) == 0 || env.profile_irregular(q)) continue;
+        if (tb_profile_memory(bank, q) != memory) candidates.push_back(q);
+      end
+      if (candidates.size() == 0) continue;
+      irregular_profiles.push_back(p);
+      partners.push_back(candidates[random.below(candidates.size())]);
+    end
+    if (irregular_profiles.size() == 0) begin
+      env.shared.error("no irregular profile has a regular partner of another memory");
+      return;
+    end
+
+    all_stalls(0, 1);
+    env.llr.stall.paused = 1'b1;
+    n = 0;
+    for (int round = 0; round < 2; round++) begin
+      foreach (irregular_profiles[k]) begin
+        for (int side = 0; side < 2; side++) begin
+          profile = side == 0 ? irregular_profiles[k] : partners[k];
+          env.frame_size(profile, n % 3 == 0 ? SIZE_ONE_BEAT : SIZE_BEATS, length, shorten);
+          channel = n % 2 == 0 ? CHANNEL_NOISELESS : CHANNEL_AWGN;
+          env.submit_dec(env.make_dec(profile, length, shorten, channel, 3.0));
+          env.submit_enc(env.make_enc(profile, length, shorten, SHAPE_NORMAL, 0));
+          n++;
+        end
+      end
+    end
+    env.cycles(64);
+    env.llr.stall.paused = 1'b0;
+    env.drain();
+  endtask
+
+  // Noiseless frames of every irregular image and of the testbench's own irregular copy, eight to
+  // a bank. Decoder frames come from the model's encoder, and where the block has the encoder every
+  // coded frame also comes back through the demapper model. Each must decode to its information.
+  task irregular_noiseless();
+    int images[$];
+    int entries[PROFILES];
+    int next;
+    int memory;
+    int capacity;
+    int length;
+    int shorten;
+    int sent;
+    int exact;
+    int noisy;
+    images = env.irregular;
+    if (env.thin_image() >= 0) images.push_back(env.thin_image());
+    noisy = env.noisy_percent;
+    env.noisy_percent = 0;
+    env.board.loopback_enabled = env.shared.has_encoder;
+    all_stalls(10, 4);
+    exact = env.board.dec_exact;
+    sent  = 0;
+    next  = 0;
+    while (next < images.size()) begin
+      foreach (entries[p]) begin
+        entries[p] = next < images.size() ? images[next] : -1;
+        next++;
+      end
+      env.load_bank(entries);
+      env.commit();
+      for (int p = 0; p < PROFILES; p++) begin
+        if (tb_profile_enabled(env.shared.active_bank, p) == 0) continue;
+        memory = tb_profile_memory(env.shared.active_bank, p);
+        for (int kind = 0; kind < 4; kind++) begin
+          case (kind)
+            0: begin
+              // N <= m_s, which needs a memory of 32 or more
+              if (memory < MIN_FRAME) continue;
+              length  = random.between(MIN_FRAME, memory);
+              shorten = 0;
+            end
+            1: begin
+              length = random.between(memory + 2 < MIN_FRAME ? MIN_FRAME : memory + 2, memory + 40);
+              capacity = (length - memory) * tb_profile_info_bits(env.shared.active_bank, p);
+              shorten = env.shared.has_shortening ? random.between(1, capacity - 1) : 0;
+            end
+            2: env.frame_size(p, SIZE_ONE_BEAT, length, shorten);
+            default: begin
+              length = random.between(memory + 2 < MIN_FRAME ? MIN_FRAME : memory + 2, memory + 60);
+              shorten = 0;
+            end
+          endcase
+          env.submit_dec(env.make_dec(p, length, shorten, CHANNEL_NOISELESS));
+          env.submit_enc(env.make_enc(p, length, shorten, SHAPE_NORMAL, 0));
+          sent += env.shared.has_encoder ? 2 : 1;
+        end
+      end
+      env.drain();
+    end
+    env.board.loopback_enabled = 1'b0;
+    env.noisy_percent = noisy;
+    $display(
+        "irregular profiles: %0d images, %0d of %0d noiseless frames decoded to their information",
+        images.size(), env.board.dec_exact - exact, sent);
+    if (env.board.dec_exact - exact != sent)
+      env.shared.error($sformatf(
+                       "irregular profiles: %0d noiseless frames sent, %0d checked against their information",
+                       sent,
+                       env.board.dec_exact - exact
+                       ));
   endtask
 
   // Errors between good frames
@@ -479,6 +608,8 @@ class tb_tests;
 
   task test_commit();
     int entries[PROFILES];
+    int length;
+    int shorten;
     int profile;
     int second;
     int image;
@@ -508,7 +639,7 @@ class tb_tests;
     env.check_counters();
 
     // A commit that breaks each rule is refused with its profile and rule
-    for (rule = 1; rule <= 4; rule++) begin
+    for (rule = 1; rule <= 7; rule++) begin
       foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
       profile = enabled_profile();
       image   = tb_image_violate(entries[profile], rule, random.next());
@@ -519,7 +650,7 @@ class tb_tests;
       entries[profile] = image;
       second = enabled_profile(profile);
       if (second > profile) begin
-        image = tb_image_violate(entries[second], rule % 4 + 1, random.next());
+        image = tb_image_violate(entries[second], rule % 7 + 1, random.next());
         if (image >= 0) entries[second] = image;
       end
       env.load_bank(entries);
@@ -554,6 +685,50 @@ class tb_tests;
     env.check_counters();
     env.submit_dec(good_dec());
     env.drain();
+
+    // A rotation field between delta and the absent marker breaks rule 1, here in an irregular
+    // profile
+    foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+    profile = enabled_profile();
+    image = env.thin_image() >= 0 ? env.thin_image() : entries[profile];
+    entries[profile] = tb_image_rotation_above(image, random.next());
+    env.load_bank(entries);
+    env.commit();
+    if (env.expected_commit_rule() != 1)
+      env.shared.error(
+          $sformatf(
+          "model: a rotation field between delta and 31 breaks rule %0d", env.expected_commit_rule()
+          ));
+    env.check_counters();
+    env.submit_dec(good_dec());
+    env.drain();
+
+    // Irregular profiles that meet every rule commit, then decode and encode bit-exactly
+    foreach (entries[p]) entries[p] = env.committed_image[env.shared.active_bank][p];
+    profile = enabled_profile();
+    second  = enabled_profile(profile);
+    if (env.thin_image() >= 0) entries[profile] = env.thin_image();
+    if (env.irregular.size() > 0 && second >= 0)
+      entries[second] = env.irregular[random.below(env.irregular.size())];
+    env.load_bank(entries);
+    env.commit();
+    if (env.expected_commit_rule() != 0)
+      env.shared.error(
+          $sformatf(
+          "model: irregular tables that meet every rule break rule %0d", env.expected_commit_rule()
+          ));
+    image = 0;
+    for (int p = 0; p < PROFILES; p++) begin
+      if (tb_profile_enabled(env.shared.active_bank, p) == 0 || !env.profile_irregular(p)) continue;
+      image++;
+      env.frame_size(p, SIZE_BEATS, length, shorten);
+      env.submit_dec(env.make_dec(p, length, shorten, CHANNEL_NOISELESS));
+      env.submit_dec(env.make_dec(p, length, shorten, CHANNEL_AWGN, 3.0));
+      env.submit_enc(env.make_enc(p, length, shorten, SHAPE_NORMAL, 0));
+    end
+    if (image == 0) env.shared.error("no irregular profile was committed");
+    env.drain();
+    env.check_counters();
 
 `ifdef HV_LAYOUT
     // K = 18 does not divide the 48-symbol slot, so a profile with it breaks rule 1
