@@ -7,6 +7,7 @@ class tb_coverage;
   // Descriptor as accepted, with what the model says of its profile
   typedef struct {
     bit valid;
+    bit irregular;
     int columns;
     int memory;
     longint unsigned accepted;
@@ -44,6 +45,9 @@ class tb_coverage;
   localparam int COMMIT_REFUSED_RULE_4 = 5;
   localparam int LOCKED_ACTIVE_WRITE = 6;
   localparam int LOCKED_INACTIVE_WRITE = 7;
+  localparam int COMMIT_REFUSED_RULE_5 = 8;
+  localparam int COMMIT_REFUSED_RULE_6 = 9;
+  localparam int COMMIT_REFUSED_RULE_7 = 10;
 
   localparam int RESET_BOTH_IN_FLIGHT = 1;
   localparam int FIRST_APB = 2;
@@ -60,6 +64,8 @@ class tb_coverage;
   bit length_tail;
   bit length_tail_next;
   bit length_max;
+  bit irregular;
+  bit shortened;
   int bits_class;
   int shorten_class;
 
@@ -106,12 +112,15 @@ class tb_coverage;
       add_point({"frame_", directions[d], "_s_none"});
       add_point({"frame_", directions[d], "_s_first_slot"});
       add_point({"frame_", directions[d], "_s_several_slots"});
+      add_point({"frame_", directions[d], "_irregular_shortened"});
+      add_point({"frame_", directions[d], "_irregular_n_in_tail"});
       foreach (errors[e]) add_point({"error_", directions[d], "_", errors[e]});
     end
     foreach (degrees[previous])
     foreach (degrees[next])
     add_point($sformatf("back_to_back_k%0d_k%0d", degrees[previous], degrees[next]));
     add_point("back_to_back_memory_change");
+    add_point("back_to_back_irregular_regular_memory_change");
     add_point("stall_llr_gap_mid_frame");
     add_point("stall_llr_backpressure_mid_frame");
     add_point("stall_info_gap_mid_frame");
@@ -122,6 +131,9 @@ class tb_coverage;
     add_point("commit_refused_rule_2");
     add_point("commit_refused_rule_3");
     add_point("commit_refused_rule_4");
+    add_point("commit_refused_rule_5");
+    add_point("commit_refused_rule_6");
+    add_point("commit_refused_rule_7");
     add_point("commit_write_active_bank");
     add_point("commit_write_locked_inactive_bank");
     add_point("reset_frames_in_flight_both_directions");
@@ -149,6 +161,8 @@ class tb_coverage;
     if (length_tail) hit({prefix, "_n_in_tail"});
     if (length_tail_next) hit({prefix, "_n_tail_plus_one"});
     if (length_max) hit({prefix, "_n_4096"});
+    if (irregular && shortened) hit({prefix, "_irregular_shortened"});
+    if (irregular && length_tail) hit({prefix, "_irregular_n_in_tail"});
     hit({prefix, "_b_", bits_names[bits_class]});
     // Class 3 is shortening inside one later data slot, which the plan does not name
     if (shorten_class < 3) hit({prefix, "_s_", shorten_names[shorten_class]});
@@ -178,14 +192,17 @@ class tb_coverage;
   endfunction
 
   protected function void count_commit(int kind);
-    string names[7] = '{
+    string names[10] = '{
         "old_bank_still_decoding",
         "refused_rule_1",
         "refused_rule_2",
         "refused_rule_3",
         "refused_rule_4",
         "write_active_bank",
-        "write_locked_inactive_bank"
+        "write_locked_inactive_bank",
+        "refused_rule_5",
+        "refused_rule_6",
+        "refused_rule_7"
     };
     hit({"commit_", names[kind-1]});
   endfunction
@@ -215,6 +232,7 @@ class tb_coverage;
   protected longint unsigned dec_finished;
   protected int egress_held;
   protected bit previous_valid;
+  protected bit previous_irregular;
   protected int previous_memory;
   protected longint unsigned previous_last;
 
@@ -340,6 +358,7 @@ class tb_coverage;
     frame.corrected = 0;
     frame.columns = tb_profile_columns(bank, profile);
     frame.memory = tb_profile_memory(bank, profile);
+    frame.irregular = tb_profile_absent(bank, profile) > 0;
     if (tb_profile_enabled(bank, profile) == 0) return ERROR_DISABLED;
     if (length < MIN_FRAME) return ERROR_SHORT;
     if (length > MAX_FRAME) return ERROR_LONG;
@@ -354,6 +373,8 @@ class tb_coverage;
     length_tail = length <= frame.memory;
     length_tail_next = length == frame.memory + 1;
     length_max = length == MAX_FRAME;
+    irregular = frame.irregular;
+    shortened = shorten > 0;
     bits_class = bits == 0 ? 0 : bits <= BEAT_W ? 1 : 2;
     // The first shortened bit (index B) in data slot 0, or shortened bits in two slots or more
     if (shorten == 0 || data_slots == 0) shorten_class = 0;
@@ -439,14 +460,17 @@ class tb_coverage;
       if (frame.valid && previous_valid && packet.first == previous_last + 1) begin
         hit($sformatf("back_to_back_k%0d_k%0d", previous_columns, frame.columns));
         if (frame.memory != previous_memory) hit("back_to_back_memory_change");
+        if (frame.memory != previous_memory && frame.irregular != previous_irregular)
+          hit("back_to_back_irregular_regular_memory_change");
       end
       // Every LLR at magnitude 15 and at least three wrong channel decisions corrected. The symbols
-      // of one check include all three parity columns, which are never forced, so a wrong check gives
-      // at least three corrections while a single wrong symbol gives one.
+      // of one check of a regular profile include all three parity columns, which are never forced,
+      // so a wrong check gives at least three corrections while a single wrong symbol gives one.
       if (frame.valid && packet.full_magnitude && frame.corrected >= longint'(ROWS)) begin
         hit("wrong_check_full_magnitude");
       end
       previous_valid = frame.valid;
+      previous_irregular = frame.irregular;
       previous_columns = frame.columns;
       previous_memory = frame.memory;
       previous_last = packet.last;
@@ -557,6 +581,9 @@ class tb_coverage;
         2: count_commit(COMMIT_REFUSED_RULE_2);
         3: count_commit(COMMIT_REFUSED_RULE_3);
         4: count_commit(COMMIT_REFUSED_RULE_4);
+        5: count_commit(COMMIT_REFUSED_RULE_5);
+        6: count_commit(COMMIT_REFUSED_RULE_6);
+        7: count_commit(COMMIT_REFUSED_RULE_7);
         default: ;
       endcase
     end else if (int'(status[STATUS_ACTIVE_BANK]) != commit_old_bank) begin
