@@ -60,6 +60,9 @@ class Random {
 
 bool run(const std::string &cases_directory);
 
+// Irregular images made from our own regular ones by marking entries absent under rules 5 to 7
+std::vector<TestProfile> irregular_variants(const std::vector<TestProfile> &profiles);
+
 void test_rules(Checker &checker);
 void test_profile_files(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_geometry(Checker &checker);
@@ -69,6 +72,7 @@ void test_arithmetic(Checker &checker);
 void test_soft_values(Checker &checker);
 void test_channel(Checker &checker);
 void test_noisy_decode(Checker &checker, const std::vector<TestProfile> &profiles);
+void test_regular_digests(Checker &checker, const std::vector<TestProfile> &profiles);
 
 }  // namespace selftest
 }  // namespace hv
