@@ -146,7 +146,7 @@ int delta_of(const hv_profile &profile) { return build.symbols / profile.k; }
 
 int parity_column(int columns, int row) { return (columns / build.lane_groups) * (build.lane_groups - 2 + row) - 1; }
 
-bool entry_absent(const hv_profile &profile, int row, int column) { return uint32_t(profile.rotation[row][column]) == kAbsent; }
+bool entry_absent(const hv_profile &profile, int row, int column) { return !hv_entry_present(&profile, row, column); }
 
 // Rotation fields of a table image
 uint32_t rotation_field(const uint32_t *words, int row, int column) {
