@@ -48,6 +48,16 @@ The commit rules (spacing of 12 between a column's delays, three different
 residues modulo 4, and only 0 in residue 0) exist for the decoder's window
 banks and its eight-advance read-to-write-back loop, as explained below.
 
+An irregular profile leaves entries out by writing 31 into their rotation
+fields. No rotation reaches 31, because delta is at most 24, so the table keeps
+its 32 words and the marker travels in the frame record with the rest of the
+profile. An absent entry keeps its delay, and the spacing and banking rules
+still apply to it. Every unit therefore makes exactly the memory accesses of a
+regular profile and only masks the absent entry's contribution, which is why
+irregular and regular frames of different memories follow each other with no
+flush. The parity entry of each row must be present (rule 5), every column
+keeps two entries (rule 6) and every row two columns (rule 7).
+
 Decoder pipeline and advance
 ----------------------------
 
@@ -107,6 +117,18 @@ least 12 slots apart while the loop from read to write-back takes 8 advances.
 So every read sees the previous update, and the stage equals a sequential
 decoder that runs check slots 0 to N - 1 in order.
 
+An absent entry of an irregular profile changes the arithmetic only, never the
+window's accesses. Each check slot carries an in-use mask per row and column,
+the frame mask with the absent entries cleared. The present entries of a frame
+are decoded once, as its record enters the stage. An edge out of use sends the
+neutral v2c message (sign 0, magnitude 31), and the old and new
+check-to-variable values of its lanes get magnitude 0, so the update returns
+the posterior that was read. The tap still reads and writes back its words, and
+the absent column's lanes go back unchanged. Both rotators of a row see the
+same rotation field, so the marker 31 moves the column's lanes out and back to
+their own places. The mask joins the position compare of the record expansion,
+which keeps it off the path from the check nodes' degree select to the update.
+
 A frame's profile record arrives with its first slot. The stage keeps at most
 four records. The entering slot's frame always uses the newest, the record is
 copied out with the frame's first slot when that slot leaves, and the entry is
@@ -143,7 +165,11 @@ Syndrome and egress
 ``hv_syndrome`` takes each slot as it leaves the last stage. It keeps the hard
 decisions of the running frame in banks split by slot residue and lane part,
 as in the window, rotates the taps of each check slot into check order and adds
-the unsatisfied checks to the weight of the frame. With the soft output it
+the unsatisfied checks to the weight of the frame. An absent entry keeps its
+delay, so its tap still reads its bank, and then reads as zero like a tap
+before the frame. The presence of every entry is registered with the frame
+record, so the mask is one gate in front of the tap-code register and stays
+off the read path. With the soft output it
 also forms the reliability min(\|P\| >> SHIFT, 7) of every symbol from its
 posterior and the SHIFT of the frame record, and delays it with the hard
 decision. The sign is not carried, because the hard decision is the sign.
@@ -227,9 +253,13 @@ including a single ignored beat for a frame without information, so an
 invalid descriptor can always be skipped by discarding through the next tlast.
 For each slot it places k_slot information bits from a 128-bit gearbox, with
 zeros at forced positions, and computes parity column i from row i as the XOR
-of the rotated symbols of every other column at their delays. Nonzero delays
-are at least 12, so the recursion has slack and the datapath is pipelined at
-one slot per cycle.
+of the rotated symbols of every other present column at their delays. Nonzero
+delays are at least 12, so the recursion has slack and the datapath is
+pipelined at one slot per cycle. The tap of an absent entry reads its history
+as usual and is cleared where the tap flags are registered, so the column adds
+zero to its row whatever its rotation field holds. The encoder relies on
+rule 5, because it rotates each row's sum into place by the rotation of the
+row's parity entry.
 
 Tables and commit
 -----------------
@@ -240,3 +270,9 @@ the bank, reduces every mother delay modulo M with a restoring remainder,
 checks the rules and, on success, swaps the bank in. Each descriptor is
 stamped with the active bank as it is accepted, so which table a frame uses
 depends only on the order of the commit and the descriptor, never on stalls.
+
+The rules of one profile are checked as its words pass. The rotation bound of
+rule 1 skips the absent marker. Rules 5 to 7 need every rotation of the
+profile, so they are evaluated from the staging register when the profile's
+last word arrives, which comes after the last rotation word. "At least two
+present" is a small tree of gates per row and per column rather than a count.
