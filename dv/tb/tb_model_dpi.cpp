@@ -165,6 +165,11 @@ bool columns_supported(int columns) {
   return build.symbols % columns == 0 && columns % build.lane_groups == 0;
 }
 
+// An absent entry gets the given rotation, a present one keeps its own
+void make_present(uint32_t *words, int row, int column, uint32_t rotation) {
+  if (rotation_field(words, row, column) == kAbsent) set_rotation_field(words, row, column, rotation);
+}
+
 // K of a table image, from its KSEL
 int image_columns(const uint32_t *words) { return 6 * (int((words[0] >> 4) & 3) + 1); }
 
@@ -401,7 +406,7 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
         for (int j = 0; j < HV_ROWS; j++) {
           uint32_t rotation = uint32_t((draw >> (24 + 5 * j)) % uint64_t(delta));
           if (j != kept) set_rotation_field(trial.words, j, column, kAbsent);
-          else if (rotation_field(trial.words, j, column) == kAbsent) set_rotation_field(trial.words, j, column, rotation);
+          else make_present(trial.words, j, column, rotation);
         }
         break;
       }
@@ -413,7 +418,7 @@ int tb_image_violate(int image, int rule, unsigned long long seed) {
             uint32_t rotation = uint32_t(splitmix(&state) % uint64_t(delta));
             bool present = j != row || k == parity_column(columns, row);
             if (!present) set_rotation_field(trial.words, j, k, kAbsent);
-            else if (rotation_field(trial.words, j, k) == kAbsent) set_rotation_field(trial.words, j, k, rotation);
+            else make_present(trial.words, j, k, rotation);
           }
         }
         break;
@@ -482,7 +487,8 @@ int tb_image_thin(int image, unsigned long long seed) {
     // Low-degree row
     int low = int(splitmix(&state) % HV_ROWS);
     int keep = 2 + int(splitmix(&state) % 2);
-    for (int n = 0; n < 4 * columns && row_degree[low] > keep; n++) leave_out(low, int(splitmix(&state) % uint64_t(columns)));
+    for (int n = 0; n < 4 * columns && row_degree[low] > keep; n++)
+      leave_out(low, int(splitmix(&state) % uint64_t(columns)));
 
     // A few more entries
     int more = 1 + int(splitmix(&state) % uint64_t(columns / 3));
