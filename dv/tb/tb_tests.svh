@@ -1025,30 +1025,34 @@ class tb_tests;
 
   // Each round sends a noiseless and a noisy decoder frame and a coded frame of one profile, then
   // the same of the other, so that the decoder holds frames of both profiles at once. Between
-  // rounds the two table entries swap their images by a commit.
+  // rounds the two table entries swap their images by a commit. The second image is irregular
+  // when the build has one, so the netlist also sees absent entries.
   task test_gate();
     int entries[PROFILES];
     int chosen[2];
+    int images[2];
     int length;
     int shorten;
     int rounds = frames == 0 ? 2 : frames;
-    if (env.usable.size() < 2) begin
-      env.shared.error("the gate test needs two usable profile images");
+    if (env.regular.size() < 1 || env.regular.size() + env.irregular.size() < 2) begin
+      env.shared.error("the gate test needs two usable profile images, one of them regular");
       return;
     end
+    images[0] = env.regular[0];
+    images[1] = env.irregular.size() > 0 ? env.irregular[0] : env.regular[1];
     foreach (entries[p]) entries[p] = -1;
     chosen[0] = random.below(PROFILES);
     chosen[1] = (chosen[0] + random.between(1, PROFILES - 1)) % PROFILES;
-    entries[chosen[0]] = env.usable[0];
-    entries[chosen[1]] = env.usable[1];
+    entries[chosen[0]] = images[0];
+    entries[chosen[1]] = images[1];
     env.load_bank(entries);
     env.commit();
     all_stalls(10, 4);
 
     for (int round = 0; round < rounds; round++) begin
       if (round > 0) begin
-        entries[chosen[0]] = env.usable[round%2];
-        entries[chosen[1]] = env.usable[1-round%2];
+        entries[chosen[0]] = images[round%2];
+        entries[chosen[1]] = images[1-round%2];
         env.load_bank(entries);
         env.commit();
       end
