@@ -29,6 +29,11 @@ frames of 32 to 4,096 slots.
   value is the final posterior shifted down by a per-profile SHIFT (0 to 4)
   and limited to 7 in magnitude. The two streams have their own output FIFOs
   and can be read apart, one up to 16 beats ahead of the other.
+- Irregular degree profiles: a profile can leave table entries out (rotation
+  field 31), so columns have degree 2 or 3 and each check row its own degree,
+  at the same rate 1 − 3/K. Three more commit rules keep the parity entries,
+  two entries per column and two columns per row, and frames of irregular and
+  regular profiles follow each other with no flush.
 - Build options: encoder, statistics counters, shortening, soft output (all
   present by default). A layout build (`+define+HV_LAYOUT`) uses 48 symbols
   per slot and a maximum memory of 31.
@@ -111,18 +116,21 @@ slow corner and 3.125 ns.
 | decoder latency, LLR stream continuous within frames, both outputs ready | 976 cycles on every frame checked, equal to the formula | `make test-tb_latency` |
 | encoder throughput | one slot per cycle, back to back | `make test-enc` |
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
-| `hv_stage` at full size | 676,139 cells, 104,338 um2, slack +280 ps | `make synth` |
-| top at full size, stages apart | 315,621 cells, 52,848 um2, slack +269 ps (least inside it +784 ps in the encoder, ideal clock before buffering) | `make synth` |
+| the same for the irregular 5/6 profile `k18_m64_irr`, three entries absent (requirement: within 0.3 dB) | model 2.912 dB, BP 3.021 dB, the model 0.109 dB ahead | `make model-accuracy` |
+| FER 1e-2 of the irregular 5/6 profile against the regular one it was cut from (no target) | 0.21 dB worse on the model (2.912 against 2.700 dB), 0.40 dB worse on BP | `make model-accuracy` |
+| `hv_stage` at full size | 679,461 cells, 104,723 um2, slack +250 ps | `make synth` |
+| top at full size, stages apart | 317,106 cells, 52,968 um2, slack +115 ps on the encoder's K select into its rotators (least inside it +806 ps in the encoder, ideal clock before buffering) | `make synth` |
 | `hv_egress` at full size, with the soft output | 56,133 cells, 8,236 um2, slack +463 ps | `make synth-hv_egress` |
-| `hv_syndrome` at full size, with the soft output | 75,465 cells, 10,353 um2, slack +818 ps | `make synth-hv_syndrome` |
-| `hv_encoder` at full size | 91,761 cells, slack +305 ps | `make synth-hv_encoder` |
+| `hv_syndrome` at full size | 75,756 cells, 10,398 um2, slack +1,055 ps | `make synth-hv_syndrome` |
+| `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
+| `hv_regs` at full size | 63,749 cells, slack +997 ps | `make synth-hv_regs` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +558.4 ps in `hv_regs`, least hold +8.0 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; every unit but `hv_cn_array` laid out again with the soft output and the retimed encoder gearbox (`hv_egress` WC setup +1,561.4 ps, `hv_syndrome` +1,843.8 ps) | `make pnr` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +546.9 ps in `hv_regs`, least hold +9.9 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; every unit but `hv_llr_ingress` laid out again with irregular profiles (`hv_stage` WC setup +1,201.5 ps, `hv_encoder` +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr`, `make pnr-hv_cn_array equiv-hv_cn_array` |
 | formal proofs | 23 of 23 pass (20 unbounded, 2 bounded, 1 cover run) | `make formal` |
-| top-level test on the synthesized netlist of the layout build, two profiles and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
+| top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them | `make gate-xstart-netlist` |
-| mutants, 39 one-line faults | 37 killed, 2 waived as equivalent, none surviving | `make mutants` |
+| mutants, 46 one-line faults | 45 killed, 1 waived as equivalent, none surviving | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.62% of lines (787 of 790) and 99.63% of branches (532 of 534) from the unit tests and the top-level runs of the layout and options-off builds, 16 exclusions; 88 of 88 cover points hit in the top-level runs | `make coverage` |
 | lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | lint 501 s, elab 6 s and test 755 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
 | CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 774 s: lint 501 s, test 755 s, formal 371 s, mutants 337 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
@@ -152,11 +160,18 @@ it, the encoder gearbox's slot walk was retimed, because its path inside the
 top had lost its margin (-165 ps with an ideal clock), and the top-level models
 of the layout and options-off builds now count line and branch coverage.
 
+Irregular degree profiles followed. An entry is absent when its rotation field
+holds 31, the commit checks rules 5 to 7 after the old four, and BUILD bit 28
+tells software that the table takes absent entries. The stage, the encoder and
+the syndrome unit mask absent entries while keeping every memory access of a
+regular profile. The shared package now holds the code-format helpers that
+several units had copied. The model, the profile builder (five irregular test
+profiles), the belief propagation decoder, the unit tests, the top-level tests
+on every build, nine cover points and seven mutants came with it.
+
 The results table was filled from the targets it names, run on the RTL with
-the soft output, except the model accuracy (the decoder arithmetic of the C++
-model has not changed), and the full-size synthesis of `hv_cn_array` and
-`hv_shift_net` and the layout of `hv_cn_array`, which are from release 1.0 and
-whose logic has not changed. The register file's register-file macros now
+irregular profiles, except the full-size synthesis of `hv_shift_net` and the
+layout of `hv_llr_ingress`, which are from earlier RTL with the same logic. The register file's register-file macros now
 stand in columns at the core's sides, as the ingress's do, because its layout
 with the SHIFT fields had touching nets where the placer left them.
 
@@ -176,9 +191,21 @@ Known issues, none of which corrupts data or hangs the block (details in
   credit is reached by `tb_soft_hold` and `tb_soft_backpressure`.
 - The retimed encoder gearbox merges every offered beat into its accumulator,
   taken or not, which costs switching power but no function.
-- Two review notes: some helper functions are still defined in more than one
-  unit, and the old encoder RTL was not proved equal to the encoder with the
+- Two review notes: the formal harnesses repeat their bank and descriptor
+  set-up, and the old encoder RTL was not proved equal to the encoder with the
   shared descriptor queue (its old and new netlists were).
+- The top's synthesis margin at full size is +115 ps, on the encoder's K select
+  into its rotators, whose logic did not change (+269 ps before, +334 ps in the
+  encoder alone). Synthesis merges copies of that register.
+- The layout build cannot have a frame with N ≤ m_s (memory at most 31, frames
+  of 32 slots or more), so irregular frames of that kind run in the full build
+  only.
+- Four of the five irregular test profiles are corner cases rather than good
+  codes (thinned rows, frame-end weight down to 4, and 38 4-cycles per slot in
+  the layout one). The irregular 5/6 profile's BP curve flattens near FER
+  1e-2, so its crossing moves by 0.02 to 0.05 dB with one frame error.
+- Absent entries still read and write their window, history and bank words,
+  which costs power but keeps every access pattern of a regular profile.
 
 Not run:
 
