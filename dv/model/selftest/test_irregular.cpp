@@ -24,6 +24,23 @@ class Digest {
   uint64_t value_ = 0xcbf29ce484222325ULL;
 };
 
+void random_records(Random &random, const hv_build &build, const hv_profile &profile,
+                    std::vector<hv_check_record> &records) {
+  for (auto &record : records) {
+    std::memset(&record, 0, sizeof record);
+    for (int j = 0; j < HV_ROWS; j++) {
+      for (int s = 0; s < build.symbols; s++) record.sign[j][s] = uint8_t(random.below(2));
+      for (int d = 0; d < build.symbols / profile.k; d++) {
+        int low = random.below(32);
+        record.min1[j][d] = uint8_t(low);
+        record.min2[j][d] = uint8_t(low + random.below(32 - low));
+        record.position[j][d] = uint8_t(random.below(profile.k));
+        record.parity[j][d] = uint8_t(random.below(2));
+      }
+    }
+  }
+}
+
 // Encoder, one stage from arbitrary records, and the whole decoder on a noisy frame
 uint64_t frame_digest(const hv_build &build, const hv_profile &profile) {
   Random random(23);
@@ -44,19 +61,7 @@ uint64_t frame_digest(const hv_build &build, const hv_profile &profile) {
   std::vector<int8_t> posterior(static_cast<size_t>(bits));
   for (auto &value : posterior) value = int8_t(random.below(255) - 127);
   std::vector<hv_check_record> records(static_cast<size_t>(length));
-  for (auto &record : records) {
-    std::memset(&record, 0, sizeof record);
-    for (int j = 0; j < HV_ROWS; j++) {
-      for (int s = 0; s < build.symbols; s++) record.sign[j][s] = uint8_t(random.below(2));
-      for (int d = 0; d < build.symbols / profile.k; d++) {
-        int low = random.below(32);
-        record.min1[j][d] = uint8_t(low);
-        record.min2[j][d] = uint8_t(low + random.below(32 - low));
-        record.position[j][d] = uint8_t(random.below(profile.k));
-        record.parity[j][d] = uint8_t(random.below(2));
-      }
-    }
-  }
+  random_records(random, build, profile, records);
   std::vector<int8_t> next(static_cast<size_t>(bits));
   std::vector<hv_check_record> next_records(static_cast<size_t>(length));
   hv_stage_frame(&build, &profile, length, shorten, posterior.data(), records.data(), next.data(), next_records.data());
@@ -190,23 +195,6 @@ struct ReferenceStage {
     }
   }
 };
-
-void random_records(Random &random, const hv_build &build, const hv_profile &profile,
-                    std::vector<hv_check_record> &records) {
-  for (auto &record : records) {
-    std::memset(&record, 0, sizeof record);
-    for (int j = 0; j < HV_ROWS; j++) {
-      for (int s = 0; s < build.symbols; s++) record.sign[j][s] = uint8_t(random.below(2));
-      for (int d = 0; d < build.symbols / profile.k; d++) {
-        int low = random.below(32);
-        record.min1[j][d] = uint8_t(low);
-        record.min2[j][d] = uint8_t(low + random.below(32 - low));
-        record.position[j][d] = uint8_t(random.below(profile.k));
-        record.parity[j][d] = uint8_t(random.below(2));
-      }
-    }
-  }
-}
 
 }  // namespace
 
