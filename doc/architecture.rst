@@ -36,8 +36,8 @@ Code format in short
 --------------------
 
 A profile with check degree K splits a slot into K columns of delta = 144/K
-lanes. Each column has one edge into each of three check rows, with its own
-rotation and its own delay per row. Sharing one delay among the columns of a
+lanes. In a regular profile each column has one edge into each of three check
+rows, with its own rotation and its own delay per row. Sharing one delay among the columns of a
 lane group would have been cheaper in the window, but it caps the distance of
 the K = 24 code at 8 (one group's 24 symbols in one slot then meet only 18
 checks), so every column has three delays. Parity column i is the last column
