@@ -34,7 +34,6 @@ module hv_desc_prep
   // One bit over the user bits, so that S above D * k_slot shows in the compare
   localparam int unsigned CAPACITY_W = BITS_W + 1;
   localparam int unsigned STEP_W = $clog2(SLOT_INDEX_W);
-  localparam int unsigned KSEL_COUNT = 4;
 
   typedef enum logic [2:0] {
     PREP_IDLE,
@@ -186,8 +185,8 @@ module hv_desc_prep
   // Forced information positions of the boundary slot
   logic [INFO_W-1:0] forced_info;
   logic [MAX_INFO_BITS-1:0] at_or_above;
-  logic [KSEL_COUNT-1:0][SLOT_SYMBOLS-1:0] boundary_of;
-  logic [KSEL_COUNT-1:0][SLOT_SYMBOLS-1:0] information_of;
+  logic [KSELS-1:0][SLOT_SYMBOLS-1:0] boundary_of;
+  logic [KSELS-1:0][SLOT_SYMBOLS-1:0] information_of;
 
   assign forced_info = remainder_q[INFO_W-1:0];
 
@@ -195,7 +194,7 @@ module hv_desc_prep
     assign at_or_above[index] = INFO_W'(index) >= forced_info;
   end
 
-  for (genvar ksel = 0; ksel < KSEL_COUNT; ksel++) begin : g_ksel
+  for (genvar ksel = 0; ksel < KSELS; ksel++) begin : g_ksel
     for (genvar symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin : g_symbol
       localparam int Index = info_index(symbol, ksel_e'(ksel));
       localparam bit INFORMATION = Index >= 0;
