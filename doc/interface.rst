@@ -309,7 +309,11 @@ bits     field            meaning
 17       DESC_INVALID     error frame of an invalid descriptor
 18       TLAST_EARLY      llr_tlast came before slot N - 1
 19       TLAST_MISSING    slot N - 1 came without llr_tlast
-23:20    -                zero
+20       ECC_CORRECTED    a read that the frame used corrected a word (see
+                          `Window memory ECC`_)
+21       ECC_UNCORRECTABLE  a read that the frame used found an uncorrectable
+                          word
+23:22    -                zero
 42:24    SYNDROME_WEIGHT  number of unsatisfied checks at slots 0..N-1
 47:43    -                zero
 =======  ===============  ===================================================
@@ -399,15 +403,17 @@ offset   name             type  reset       fields
                                             [20] encoder, [21] statistics, [22] shortening,
                                             [23] soft output,
                                             [27:24] supported K (bit 0 K=6 .. bit 3 K=24),
-                                            [28] absent entries
+                                            [28] absent entries, [29] window memory ECC
 0x008    CTRL             RW    0x0         [0] COMMIT (write 1 requests a commit, reads as
                                             pending), [1] CLEAR_COUNTERS (write 1 clears every
-                                            counter, reads 0)
+                                            counter, reads 0), [2] CLEAR_ECC_CAPTURE (write 1
+                                            clears ECC_CAPTURE, reads 0)
 0x00C    STATUS           RO    0x0         [0] ACTIVE_BANK, [1] COMMIT_PENDING,
                                             [2] INACTIVE_LOCKED, [3] COMMIT_ERROR,
+                                            [4] ECC_FATAL,
                                             [10:8] ERROR_PROFILE, [14:12] ERROR_RULE
 0x010    IRQ_STATUS       W1C   0x0         interrupt sources, see below
-0x014    IRQ_ENABLE       RW    0x1DE       one enable per source
+0x014    IRQ_ENABLE       RW    0xDDE       one enable per source (0x1DE without ECC)
 0x020    DEC_FRAMES       RO    0x0         decoded frames with a valid descriptor
 0x024    DEC_UNCORRECT    RO    0x0         decoded frames with a nonzero syndrome
 0x028    DEC_INVALID      RO    0x0         invalid decoder descriptors
@@ -419,12 +425,18 @@ offset   name             type  reset       fields
 0x040    ENC_MISSING      RO    0x0         encoder frames with a missing enc_in_tlast
 0x044    CORRECTED_ONES   RO    0x0         see `Decoder arithmetic`_
 0x048    CORRECTED_ZEROS  RO    0x0         see `Decoder arithmetic`_
+0x060    ECC_CORRECTED    RO    0x0         stage-advances that corrected a word
+0x064    ECC_UNCORRECT    RO    0x0         stage-advances that found an uncorrectable word
+0x068    ECC_CAPTURE      RO    0x0         [0] VALID, [2:1] MEMORY, [7:4] STAGE,
+                                            [15:8] BANK, [22:16] ADDRESS
+0x06C    ECC_INJECT       RW    0x0         [0] ARM, [1] DOUBLE, [3:2] MEMORY, [7:4] STAGE,
+                                            [15:8] BANK, [21:16] BIT0, [29:24] BIT1
 0x800    TABLE_BANK0      RW                8 profiles of 32 words, profile p at 0x800 + 0x80*p
 0xC00    TABLE_BANK1      RW                8 profiles of 32 words, profile p at 0xC00 + 0x80*p
 =======  ===============  ====  ==========  =================================================
 
-BUILD reads 0x1FFC3F90 in the full build with every option (Z = 144,
-MAX_MEMORY = 63, twelve stages) and 0x1BFC1F30 in the layout build. With every
+BUILD reads 0x3FFC3F90 in the full build with every option (Z = 144,
+MAX_MEMORY = 63, twelve stages) and 0x3BFC1F30 in the layout build. With every
 option left out it reads 0x1F0C3F90, or 0x1B0C1F30 at the layout size. Bit 28
 is set in every build and tells software that the table takes absent entries. Counters
 are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
@@ -444,6 +456,9 @@ bit  source             set when
 6    ENC_INVALID        an invalid encoder descriptor was handled
 7    ENC_EARLY          an encoder frame had an early enc_in_tlast
 8    ENC_MISSING        an encoder frame had a missing enc_in_tlast
+9    ECC_CORRECTED      a stage corrected a word (disabled at reset)
+10   ECC_UNCORRECTABLE  a stage found an uncorrectable word
+11   ECC_FATAL          an uncorrectable control codeword was read
 ===  =================  ===========================================
 
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing
@@ -510,6 +525,138 @@ commit is pending has no further effect. After reset bank 0 is active and no
 profile is enabled in either bank, so every descriptor is invalid until a
 commit succeeds.
 
+Window memory ECC
+-----------------
+
+With the ECC option every stage keeps its window banks and its check-record
+memory under an extended Hamming code (SECDED). A word with one flipped bit is
+corrected in the data that the stage uses. A word with two flipped bits is
+detected and used as read, and it is never miscorrected. Every other memory of
+the block is unprotected: the syndrome unit's decision history, the channel
+decisions kept for the corrected counts, the encoder's history, the table RAM
+and the committed profiles, the frame records, the descriptor FIFOs, the input
+buffer and the two output FIFOs.
+
+Codewords
+~~~~~~~~~
+
+A codeword of D data bits is stored as D + r + 1 bits. Stored bits 0 to D - 1
+are the data, bits D to D + r - 1 are the Hamming check bits and bit D + r is
+the parity of the whole codeword, which makes it even. Data bit i has the
+Hamming position h(i), the i-th number from 3 upwards that is not a power of
+two (h(0) = 3, h(1) = 5, h(2) = 6, h(3) = 7, h(4) = 9), and check bit c is the
+XOR of the data bits whose h(i) has bit c set. r is the least number with
+2^r >= D + r + 1.
+
+===============  ===============================  ======  ==  =======  ==============
+memory (MEMORY)  codeword                         D       r   stored   places (BANK)
+===============  ===============================  ======  ==  =======  ==============
+window (0)       one word of one window bank      16      5   22       4 * P banks
+                                                  32      6   39
+                                                  48      6   55
+record (1)       one part of a check record       57      6   64       R codewords
+control (2)      a slot's exit control fields     37      6   44       1
+===============  ===============================  ======  ==  =======  ==============
+
+Window. Each lane group is split into parts, the runs of lanes that stay in one
+column for every supported K. In the full build a group's parts are lanes 0-5,
+6-7, 8-11, 12-15, 16-17 and 18-23, which hold 48, 16, 32, 32, 16 and 48 data
+bits of 8-bit posteriors, and P = 36. In the layout build every part is two
+lanes (16 bits) and P = 24. Part p of the slot is part p mod (P/G) of lane group
+floor(p/(P/G)). Each part has four banks, one per residue of the slot's window
+address modulo 4, and BANK = 4p + residue (0 to 143 in the full build, 0 to 95
+in the layout build). A bank word holds one slot's part, and ADDRESS in the
+capture is the word, 0 to WINDOW/4 - 1.
+
+Record. The check record that a slot leaves with is cut into R codewords of 57
+data bits, the last one padded with zeros: R = 28 in the full build and 16 in
+the layout build. Control. The slot's tag, its error-frame marker and the frame
+flags below form one codeword of their own. For both, ADDRESS is the slot's
+window address, 0 to WINDOW - 1.
+
+Which reads count
+~~~~~~~~~~~~~~~~~
+
+A read counts when its data is used or written back:
+
+* the window read of every tap with a nonzero delay inside the frame, of a
+  present or an absent entry;
+* the window read and the control read at the exit of every slot that leaves a
+  stage once the stage has taken WINDOW slots since reset, empty slots between
+  frames included;
+* under the same condition, the record read at the exit of stages 0 to 10. The
+  record data of stage 11 has no reader, so its reads never count.
+
+A stage's first WINDOW exits after reset read nothing that was written since
+reset, and they never count or raise anything. Each word of a frame is read
+by at most three taps and then by the exit, and a tap writes its word back
+eight advances after reading it, with fresh check bits. So a flipped bit is
+found by the first counted read of its word, and a single flip is then gone
+from the stored word (a tap read) or from the stage (the exit).
+
+Reporting
+~~~~~~~~~
+
+In each advance each stage reports at most one corrected and at most one
+uncorrectable event, whatever the number of words. ECC_CORRECTED adds the
+number of stages that corrected a word in that advance, and ECC_UNCORRECT the
+number of stages that found an uncorrectable word. Both are 32 bits, saturate,
+and are cleared by reset and by CTRL.CLEAR_COUNTERS, with or without the
+statistics option. An event is counted, captured and raises its interrupt
+sources within eight cycles of the advance that read the word.
+
+ECC_CAPTURE holds the first uncorrectable event after reset or after
+CTRL.CLEAR_ECC_CAPTURE, with VALID set, and keeps it until it is
+cleared. STAGE, MEMORY, BANK and ADDRESS give the place of the word. When
+several uncorrectable words are reported in one advance, the capture takes the
+lowest stage, and within it the control codeword first, then the record
+codeword with the lowest number, then the window bank with the lowest number.
+An event in the cycle of the clear is captured.
+
+A frame's status on ``dec_out_tuser`` has ECC_CORRECTED set when any counted
+read of a word that belongs to the frame, in any stage, corrected it, and
+ECC_UNCORRECTABLE when any such read found it uncorrectable. A word belongs to
+the frame whose slot it holds. The error frame of an invalid descriptor has
+both bits clear.
+
+An uncorrectable control codeword is fatal, whatever its data: ECC_FATAL is
+set in STATUS and raised as an interrupt source, in addition to the
+uncorrectable event. The frames in flight and every later frame are then
+undefined until reset. APB keeps working, and only reset clears ECC_FATAL. An
+uncorrectable word of window or record data is not fatal. The stage uses it as
+read, so only the frame that owns it can differ from the model, and every
+other frame is decoded exactly.
+
+Injection
+~~~~~~~~~
+
+Software tests the reporting by flipping stored bits. A write to ECC_INJECT
+with ARM set arms an injection into STAGE, MEMORY and BANK. It is applied to
+the next write into that place that holds a slot of a frame, a slot with a
+valid tag. In the window that is the entering slot's own write or a tap's write
+back; in the record and control memories it is the record of a check slot. The
+write stores the codeword with stored bit BIT0 flipped, and with bit BIT1
+flipped as well when DOUBLE is set. A bit at or above the stored width of that
+place flips nothing, and BIT1 equal to BIT0 flips one bit. ARM then clears, a
+few cycles after the write. The data path is never changed: only the stored
+bits are flipped, so a single flip is reported and corrected like a real upset.
+
+ECC_INJECT reads back its fields as last written, with ARM set from the write
+until the injection is applied. A write to ECC_INJECT returns PSLVERR and has no
+effect while ARM reads 1, or when it names STAGE 12 to 15, MEMORY 3, or a BANK
+that does not exist in that memory. An injection stays armed until it is
+applied or the block is reset. It waits through stalls, because writes happen
+only in advances, and it is independent of commits: it takes the next frame
+slot whatever its profile and bank.
+
+For example, with the decoder idle, software writes ECC_INJECT = 0x0005_0A01
+(stage 0, window, BANK 10, BIT0 5, ARM) and sends one frame. Part 2 of lane
+group 0 (lanes 8 to 11) has BANK 8 to 11, so the first slot of the frame whose
+window address is 2 modulo 4 is stored in stage 0 with bit 5 flipped, and the
+first counted read of that word corrects it. ECC_CORRECTED then reads 1, IRQ
+bit 9 is set, the frame's status has ECC_CORRECTED, and its decoded bits equal
+the model's.
+
 Reset
 -----
 
@@ -520,8 +667,11 @@ The ``dec_out_tlast``, ``soft_out_tlast`` and ``enc_out_tlast`` outputs are
 low whenever their tvalid is low, so every control output is known from the
 first cycle after reset even in a simulation that starts from unknown values.
 Reset drops every frame in flight and every queued descriptor, empties all
-buffers (both output FIFOs among them), clears the counters and interrupt status, makes bank 0 active and
-disables every profile. From the first cycle in which ``rst_n`` is high the
+buffers (both output FIFOs among them), clears the counters and interrupt
+status, clears ECC_CAPTURE, ECC_FATAL and an injection not yet applied, makes
+bank 0 active and disables every profile. The window and record memories are
+not cleared, and reads of words not written since reset never count (see
+`Window memory ECC`_). From the first cycle in which ``rst_n`` is high the
 block may accept transfers on every port. There is one clock domain, so this
 reset is the only one.
 
@@ -592,10 +742,11 @@ ENCODER_EN     1         1         encoder present
 STATS_EN       1         1         statistics counters present
 SHORTENING_EN  1         1         shortening supported
 SOFT_EN        1         1         soft output present
+ECC_EN         1         1         window memory ECC present
 =============  ========  ========  ==============================================
 
 The options are parameters of ``hv_fec_top``, and each can be left out on its
-own. The options-off build is the full build with all four left out. Leaving
+own. The options-off build is the full build with all five left out. Leaving
 out an option changes only what the following table lists.
 
 =============  ===============================================================
@@ -626,6 +777,13 @@ soft output    ``soft_out_tvalid``, ``soft_out_tdata`` and ``soft_out_tlast``
                and throughput are those with ``soft_out_tready`` high. The
                SHIFT field is still stored, read back and checked at commit.
                BUILD bit 23 reads 0.
+ECC            The window banks and check-record memories keep their data
+               widths. ECC_CORRECTED, ECC_UNCORRECT, ECC_CAPTURE and
+               ECC_INJECT read zero, and writes to them have no effect and
+               no error. CTRL.CLEAR_ECC_CAPTURE does nothing, STATUS.ECC_FATAL
+               reads 0, interrupt sources 9 to 11 do not exist (their bits
+               read 0 in IRQ_STATUS and IRQ_ENABLE, which resets to 0x1DE),
+               and status bits 20 and 21 are zero. BUILD bit 29 reads 0.
 =============  ===============================================================
 
 For example, in the options-off build a decoder descriptor with N = 100 and

@@ -8,6 +8,7 @@ interface hv_decision_if;
   logic record_valid;
   frame_record_t record;
   logic [WEIGHT_W-1:0] syndrome_weight;
+  ecc_flags_t ecc;
 
   modport source(
       output tag,
@@ -15,7 +16,8 @@ interface hv_decision_if;
       output reliability,
       output record_valid,
       output record,
-      output syndrome_weight
+      output syndrome_weight,
+      output ecc
   );
   modport sink(
       input tag,
@@ -23,6 +25,7 @@ interface hv_decision_if;
       input reliability,
       input record_valid,
       input record,
-      input syndrome_weight
+      input syndrome_weight,
+      input ecc
   );
 endinterface

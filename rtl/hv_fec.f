@@ -9,6 +9,7 @@ rtl/hv_bank_if.sv
 rtl/hv_decision_if.sv
 rtl/hv_channel_if.sv
 rtl/hv_event_if.sv
+rtl/hv_ecc_if.sv
 rtl/hv_ingress_if.sv
 rtl/hv_shift_net.sv
 rtl/hv_check_expand.sv

@@ -173,7 +173,9 @@ package hv_pkg;
   typedef struct packed {
     logic [DEC_USER_W-WEIGHT_W-24-1:0] reserved_high;
     logic [WEIGHT_W-1:0] syndrome_weight;
-    logic [3:0] reserved_low;
+    logic [1:0] reserved_low;
+    logic ecc_uncorrectable;
+    logic ecc_corrected;
     logic tlast_missing;
     logic tlast_early;
     logic desc_invalid;
@@ -195,6 +197,45 @@ package hv_pkg;
   } event_t;
 
   localparam int unsigned COUNT_W = $clog2(SLOT_SYMBOLS + 1);
+
+  // Window memory ECC
+  localparam int unsigned STAGE_INDEX_W = 4;
+  localparam int unsigned ECC_BANK_W = 8;
+  localparam int unsigned ECC_ADDRESS_W = WINDOW_ADDR_W;
+  localparam int unsigned ECC_BIT_W = 6;
+
+  // What the reads of one slot found, carried with the slot to the egress
+  typedef struct packed {
+    logic uncorrectable;
+    logic corrected;
+  } ecc_flags_t;
+
+  typedef enum logic [1:0] {
+    ECC_WINDOW  = 2'd0,
+    ECC_RECORD  = 2'd1,
+    ECC_CONTROL = 2'd2
+  } ecc_memory_e;
+
+  // Injection as armed over APB; the register file holds it until a stage applies it
+  typedef struct packed {
+    logic [STAGE_INDEX_W-1:0] stage;
+    ecc_memory_e memory;
+    logic [ECC_BANK_W-1:0] bank;
+    logic [ECC_BIT_W-1:0] first_bit;
+    logic [ECC_BIT_W-1:0] second_bit;
+    logic double;
+  } ecc_inject_t;
+
+  // One stage's counted reads in one advance, a pulse of one cycle. The place is that of the
+  // uncorrectable read the stage would report first, and means nothing without uncorrectable.
+  typedef struct packed {
+    logic corrected;
+    logic uncorrectable;
+    logic fatal;
+    ecc_memory_e memory;
+    logic [ECC_BANK_W-1:0] bank;
+    logic [ECC_ADDRESS_W-1:0] address;
+  } ecc_event_t;
 
   function automatic int unsigned columns_of(ksel_e ksel);
     return 6 * (int'(ksel) + 1);

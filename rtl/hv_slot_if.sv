@@ -7,7 +7,15 @@ interface hv_slot_if;
   check_record_t check;
   logic record_valid;
   frame_record_t record;
+  ecc_flags_t ecc;
 
-  modport source(output tag, output posterior, output check, output record_valid, output record);
-  modport sink(input tag, input posterior, input check, input record_valid, input record);
+  modport source(
+      output tag,
+      output posterior,
+      output check,
+      output record_valid,
+      output record,
+      output ecc
+  );
+  modport sink(input tag, input posterior, input check, input record_valid, input record, input ecc);
 endinterface

@@ -1,0 +1,61 @@
+// Extended Hamming correction of one word
+//
+// The syndrome names the Hamming position of a single flipped bit, and the parity of the whole
+// word tells one flip from two. A single flip in the data is corrected, one in a check bit or the
+// parity bit leaves the data as stored, and both count as corrected. Two flips, or a syndrome that
+// names no bit of this word, are uncorrectable and the data goes out as stored.
+module hv_secded_decode
+  import hv_prim_pkg::*;
+#(
+    parameter int unsigned DATA_W = 16,
+    localparam int unsigned HAMMING_W = secded_hamming_bits(DATA_W),
+    localparam int unsigned CODE_W = DATA_W + HAMMING_W + 1
+) (
+    input  logic [CODE_W-1:0] codeword,
+    output logic [DATA_W-1:0] data,
+    output logic              corrected,
+    output logic              uncorrectable
+);
+
+  typedef logic [DATA_W-1:0][HAMMING_W-1:0] position_table_t;
+
+  function automatic position_table_t position_table();
+    position_table_t table_value;
+    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      table_value[bit_index] = HAMMING_W'(secded_position(bit_index));
+    end
+    return table_value;
+  endfunction
+
+  localparam position_table_t POSITION = position_table();
+  localparam logic [HAMMING_W-1:0] LAST_POSITION = POSITION[DATA_W-1];
+
+  logic [DATA_W-1:0] stored;
+  logic [HAMMING_W-1:0] syndrome;
+  logic odd;
+  logic known;
+
+  assign stored = codeword[DATA_W-1:0];
+
+  always_comb begin
+    syndrome = codeword[DATA_W+:HAMMING_W];
+    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      syndrome ^= POSITION[bit_index] & {HAMMING_W{stored[bit_index]}};
+    end
+  end
+
+  assign odd = ^codeword;
+
+  // Positions above the last data bit exist only as check bits
+  assign known = syndrome <= LAST_POSITION || $onehot0(syndrome);
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      data[bit_index] = stored[bit_index] ^ (odd && syndrome == POSITION[bit_index]);
+    end
+  end
+
+  assign corrected = odd && known;
+  assign uncorrectable = odd ? !known : syndrome != '0;
+
+endmodule
