@@ -17,5 +17,12 @@ interface hv_slot_if;
       output record,
       output ecc
   );
-  modport sink(input tag, input posterior, input check, input record_valid, input record, input ecc);
+  modport sink(
+      input tag,
+      input posterior,
+      input check,
+      input record_valid,
+      input record,
+      input ecc
+  );
 endinterface

@@ -9,7 +9,9 @@
 module hv_stage
   import hv_pkg::*;
   import hv_stage_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic advance_next,
@@ -26,7 +28,18 @@ module hv_stage
     output posterior_slot_t out_posterior,
     output check_record_t out_check,
     output logic out_record_valid,
-    output frame_record_t out_record
+    output frame_record_t out_record,
+
+    // What the reads of the slot found, in this stage and the ones before
+    input  ecc_flags_t in_ecc,
+    output ecc_flags_t out_ecc,
+
+    // ECC control: the last stage's record data has no reader
+    input logic record_has_reader,
+    input logic inject_arm,
+    input ecc_inject_t inject,
+    output logic inject_applied,
+    output ecc_event_t ecc_event
 );
 
   localparam int unsigned FILL_W = WINDOW_ADDR_W + 1;
@@ -396,6 +409,14 @@ module hv_stage
       .read_address(step_q[STEP_READ-1].slot_address),
       .read_data(exit_word)
   );
+
+  // ECC, not built yet
+  logic unused_ecc;
+
+  assign unused_ecc = ^{ECC_EN, in_ecc, record_has_reader, inject_arm, inject};
+  assign out_ecc = '0;
+  assign inject_applied = 1'b0;
+  assign ecc_event = '0;
 
   // Exit
   logic exit_marker;

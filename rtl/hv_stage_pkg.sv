@@ -33,6 +33,16 @@ package hv_stage_pkg;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [WINDOW_ADDR_W-1:0] slot_address_t;
 
+  // ECC places: a window bank is 4 * part + residue, and the check record is cut into codewords
+  // of RECORD_DATA_W bits that each fill one 64-bit column of the record memory's macros
+  localparam int unsigned ECC_WINDOW_BANKS = RESIDUES * PARTS;
+  localparam int unsigned RECORD_COLUMN_W = 64;
+  localparam int unsigned RECORD_DATA_W = 57;
+  localparam int unsigned RECORD_CODEWORDS = ($bits(
+      check_record_t
+  ) + RECORD_DATA_W - 1) / RECORD_DATA_W;
+  localparam int unsigned CONTROL_CODEWORDS = 1;
+
   function automatic int unsigned part_column(int unsigned part, ksel_e kind);
     return column_of(part_first(part), kind);
   endfunction

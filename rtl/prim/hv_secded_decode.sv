@@ -44,7 +44,7 @@ module hv_secded_decode
     end
   end
 
-  assign odd = ^codeword;
+  assign odd   = ^codeword;
 
   // Positions above the last data bit exist only as check bits
   assign known = syndrome <= LAST_POSITION || $onehot0(syndrome);
