@@ -113,6 +113,23 @@ synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
 	@echo "hv_stage, each of 12:"
 	@$(call synth_summary,$(SYN_BUILD)/full/hv_stage)
 
+# The stage and the top at full size without the ECC option, for the cost of the option
+NO_ECC_BUILD := $(SYN_BUILD)/full_no_ecc
+
+$(NO_ECC_BUILD)/hv_stage/hv_stage.v: $(SYN_DEPENDS) | check-flow-home
+	$(call synth_run,hv_stage,$(full.list),$(@D),,,ECC_EN=0)
+
+$(NO_ECC_BUILD)/$(SYN_TOP)/$(SYN_TOP).v: $(SYN_DEPENDS) | check-flow-home
+	$(call synth_run,$(SYN_TOP),$(full.list),$(@D),$(SYN_KEPT),hv_stage,ECC_EN=0)
+
+.PHONY: synth-no_ecc
+synth-no_ecc: $(NO_ECC_BUILD)/$(SYN_TOP)/$(SYN_TOP).v $(NO_ECC_BUILD)/hv_stage/hv_stage.v
+	@echo "$(SYN_TOP) at the full size without ECC, stages apart:"
+	@$(call synth_summary,$(NO_ECC_BUILD)/$(SYN_TOP))
+	$(call synth_units,$(NO_ECC_BUILD)/$(SYN_TOP))
+	@echo "hv_stage without ECC, each of 12:"
+	@$(call synth_summary,$(NO_ECC_BUILD)/hv_stage)
+
 # Layout at the layout size. The flow's final report runs syn/signoff.tcl, and a unit passes only if
 # every line of its sign-off says pass.
 PNR_RESULTS = $(SYN_BUILD)/pnr/$(1)/results/asap7/$(1)/base
