@@ -29,7 +29,7 @@ layout.files := rtl/hv_fec_layout.f
 layout.top := hv_fec_top
 options_off.files := rtl/hv_fec.f
 options_off.top := hv_fec_top
-options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0
+options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0 ECC_EN=0
 SHIPPED_BUILDS := full layout options_off
 $(foreach build,$(SHIPPED_BUILDS),$(eval $(build).checks := $(TOP_CHECK_LIST)))
 

@@ -23,6 +23,7 @@ rtl/hv_stage.sv
 rtl/hv_stage_chain.sv
 rtl/hv_commit.sv
 rtl/hv_profile_store.sv
+rtl/hv_ecc_regs.sv
 rtl/hv_regs.sv
 rtl/hv_desc_queue.sv
 rtl/hv_desc_prep.sv

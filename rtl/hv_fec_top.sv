@@ -11,7 +11,8 @@ module hv_fec_top
     parameter bit ENCODER_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
     parameter bit SHORTENING_EN = 1'b1,
-    parameter bit SOFT_EN = 1'b1
+    parameter bit SOFT_EN = 1'b1,
+    parameter bit ECC_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,13 +90,15 @@ module hv_fec_top
   hv_slot_if chain_out ();
   hv_channel_if channel ();
   hv_decision_if decision ();
+  hv_ecc_if ecc ();
 
   // Registers and tables
   hv_regs #(
       .ENCODER_EN(ENCODER_EN),
       .STATS_EN(STATS_EN),
       .SHORTENING_EN(SHORTENING_EN),
-      .SOFT_EN(SOFT_EN)
+      .SOFT_EN(SOFT_EN),
+      .ECC_EN(ECC_EN)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -116,7 +119,8 @@ module hv_fec_top
       .enc_bank(enc_bank),
       .dec_events(dec_events),
       .corrected_events(corrected_events),
-      .enc_events(enc_events)
+      .enc_events(enc_events),
+      .ecc(ecc)
   );
 
   // Decoder front end
@@ -151,12 +155,15 @@ module hv_fec_top
   );
 
   // Stage chain
-  hv_stage_chain u_stage_chain (
+  hv_stage_chain #(
+      .ECC_EN(ECC_EN)
+  ) u_stage_chain (
       .clk(clk),
       .rst_n(rst_n),
       .flow(flow),
       .chain_in(chain_in),
-      .chain_out(chain_out)
+      .chain_out(chain_out),
+      .ecc(ecc)
   );
 
   // Decoder back end

@@ -1,4 +1,5 @@
-// Register file: APB4 slave, table banks, commit control, status, interrupt and counters.
+// Register file: APB4 slave, table banks, commit control, status, interrupt and counters, with
+// the window memory ECC registers in hv_ecc_regs.
 // Table words of both banks are kept in one RAM, and the compiled profiles that the table
 // ports answer from are held in flops that only a commit writes. APB takes the RAM read port
 // in the setup phase of every table access, and the commit walk has it in every other cycle.
@@ -9,7 +10,8 @@ module hv_regs
     parameter bit ENCODER_EN = 1,
     parameter bit STATS_EN = 1,
     parameter bit SHORTENING_EN = 1,
-    parameter bit SOFT_EN = 1
+    parameter bit SOFT_EN = 1,
+    parameter bit ECC_EN = 1
 ) (
     input clk,
     input rst_n,
@@ -38,7 +40,10 @@ module hv_regs
     // Events
     hv_event_if.sink dec_events,
     hv_event_if.sink corrected_events,
-    hv_event_if.sink enc_events
+    hv_event_if.sink enc_events,
+
+    // Window memory ECC
+    hv_ecc_if.registers ecc
 );
 
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -58,13 +63,18 @@ module hv_regs
   localparam logic [INDEX_W-1:0] INDEX_IRQ_STATUS = INDEX_W'('h010 >> 2);
   localparam logic [INDEX_W-1:0] INDEX_IRQ_ENABLE = INDEX_W'('h014 >> 2);
   localparam logic [INDEX_W-1:0] INDEX_COUNTER_FIRST = INDEX_W'('h020 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_ECC_CORRECTED = INDEX_W'('h060 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_ECC_UNCORRECT = INDEX_W'('h064 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_ECC_CAPTURE = INDEX_W'('h068 >> 2);
+  localparam logic [INDEX_W-1:0] INDEX_ECC_INJECT = INDEX_W'('h06C >> 2);
 
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;
   localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+  localparam int unsigned CTRL_CLEAR_ECC_CAPTURE = 2;
 
   // Interrupt sources
-  localparam int unsigned IRQ_SOURCES = 9;
+  localparam int unsigned IRQ_SOURCES = 12;
   localparam int unsigned IRQ_COMMIT_DONE = 0;
   localparam int unsigned IRQ_COMMIT_FAIL = 1;
   localparam int unsigned IRQ_DEC_INVALID = 2;
@@ -74,7 +84,13 @@ module hv_regs
   localparam int unsigned IRQ_ENC_INVALID = 6;
   localparam int unsigned IRQ_ENC_EARLY = 7;
   localparam int unsigned IRQ_ENC_MISSING = 8;
-  localparam logic [IRQ_SOURCES-1:0] IRQ_ENABLE_RESET = 9'h1DE;
+  localparam int unsigned IRQ_ECC_CORRECTED = 9;
+  localparam int unsigned IRQ_ECC_UNCORRECTABLE = 10;
+  localparam int unsigned IRQ_ECC_FATAL = 11;
+
+  // Without ECC its three sources do not exist, and their enables read 0
+  localparam logic [IRQ_SOURCES-1:0] IRQ_PRESENT = ECC_EN ? 12'hFFF : 12'h1FF;
+  localparam logic [IRQ_SOURCES-1:0] IRQ_ENABLE_RESET = 12'hDDE & IRQ_PRESENT;
 
   // Counters in address order
   localparam int unsigned COUNTERS = 11;
@@ -102,7 +118,8 @@ module hv_regs
   endfunction
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
-    3'd0,
+    2'd0,
+    ECC_EN,
     ABSENT_ENTRIES,
     supported_columns(),
     SOFT_EN,
@@ -153,6 +170,7 @@ module hv_regs
   logic [INDEX_W-1:0] address_index;
   logic [BANK_W-1:0] address_bank;
   logic register_mapped;
+  logic register_refused;
   logic [APB_DATA_W-1:0] register_value;
   logic access_error;
 
@@ -200,6 +218,18 @@ module hv_regs
   logic [COUNTERS-1:0][COUNT_W-1:0] count_increment;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count;
 
+  logic ecc_inject_refused;
+  logic ecc_inject_write;
+  logic ecc_clear_capture;
+  logic [APB_DATA_W-1:0] ecc_corrected_word;
+  logic [APB_DATA_W-1:0] ecc_uncorrectable_word;
+  logic [APB_DATA_W-1:0] ecc_capture_word;
+  logic [APB_DATA_W-1:0] ecc_inject_word;
+  logic ecc_fatal;
+  logic ecc_irq_corrected;
+  logic ecc_irq_uncorrectable;
+  logic ecc_irq_fatal;
+
   logic unused_inputs;
   assign unused_inputs = ^pprot;
 
@@ -209,8 +239,9 @@ module hv_regs
   assign address_bank  = paddr[TABLE_SELECT_BIT-1-:BANK_W];
 
   always_comb begin
-    register_mapped = 1'b1;
-    register_value  = '0;
+    register_mapped  = 1'b1;
+    register_refused = 1'b0;
+    register_value   = '0;
     case (address_index)
       INDEX_ID: register_value = ID_VALUE;
       INDEX_BUILD: register_value = BUILD_VALUE;
@@ -220,11 +251,19 @@ module hv_regs
         register_value[1] = commit_pending;
         register_value[2] = in_use[inactive_bank];
         register_value[3] = commit_error_q;
+        register_value[4] = ecc_fatal;
         register_value[8+:PROFILE_W] = error_profile_q;
         register_value[12+:RULE_W] = error_rule_q;
       end
       INDEX_IRQ_STATUS: register_value[IRQ_SOURCES-1:0] = irq_status_q;
       INDEX_IRQ_ENABLE: register_value[IRQ_SOURCES-1:0] = irq_enable_q;
+      INDEX_ECC_CORRECTED: register_value = ecc_corrected_word;
+      INDEX_ECC_UNCORRECT: register_value = ecc_uncorrectable_word;
+      INDEX_ECC_CAPTURE: register_value = ecc_capture_word;
+      INDEX_ECC_INJECT: begin
+        register_value   = ecc_inject_word;
+        register_refused = pwrite && ecc_inject_refused;
+      end
       default: begin
         register_mapped = 1'b0;
         for (int c = 0; c < COUNTERS; c++) begin
@@ -237,7 +276,8 @@ module hv_regs
     endcase
   end
 
-  assign access_error = address_table ? pwrite && locked[address_bank] : !register_mapped;
+  assign access_error = address_table ? pwrite && locked[address_bank] :
+      !register_mapped || register_refused;
 
   // Transfer control
   assign setup = psel && !penable && apb_state_q == APB_IDLE;
@@ -404,6 +444,9 @@ module hv_regs
     irq_set[IRQ_ENC_INVALID] = enc_present && enc_events.events.enc_desc_invalid;
     irq_set[IRQ_ENC_EARLY] = enc_present && enc_events.events.enc_tlast_early;
     irq_set[IRQ_ENC_MISSING] = enc_present && enc_events.events.enc_tlast_missing;
+    irq_set[IRQ_ECC_CORRECTED] = ecc_irq_corrected;
+    irq_set[IRQ_ECC_UNCORRECTABLE] = ecc_irq_uncorrectable;
+    irq_set[IRQ_ECC_FATAL] = ecc_irq_fatal;
   end
 
   always_comb begin
@@ -413,7 +456,7 @@ module hv_regs
       irq_clear = request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0];
     end
     if (register_write && request_index_q == INDEX_IRQ_ENABLE) begin
-      irq_enable_d =
+      irq_enable_d = IRQ_PRESENT &
           IRQ_SOURCES'(merge_bytes(APB_DATA_W'(irq_enable_q), request_data_q, byte_mask));
     end
   end
@@ -466,6 +509,48 @@ module hv_regs
     logic unused_counts;
     assign unused_counts = ^{count_increment, clear_counters};
     assign count = '0;
+  end
+
+  // Window memory ECC
+  assign ecc_inject_write  = register_write && request_index_q == INDEX_ECC_INJECT;
+  assign ecc_clear_capture = ctrl_write && request_data_q[CTRL_CLEAR_ECC_CAPTURE];
+
+  if (ECC_EN) begin : g_ecc
+    hv_ecc_regs u_ecc_regs (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ecc(ecc),
+        .setup_data(pwdata),
+        .setup_strobe(pstrb),
+        .inject_refused(ecc_inject_refused),
+        .inject_write(ecc_inject_write),
+        .write_data(request_data_q),
+        .write_strobe(request_strobe_q),
+        .clear_counters(clear_counters),
+        .clear_capture(ecc_clear_capture),
+        .corrected_word(ecc_corrected_word),
+        .uncorrectable_word(ecc_uncorrectable_word),
+        .capture_word(ecc_capture_word),
+        .inject_word(ecc_inject_word),
+        .fatal(ecc_fatal),
+        .irq_corrected(ecc_irq_corrected),
+        .irq_uncorrectable(ecc_irq_uncorrectable),
+        .irq_fatal(ecc_irq_fatal)
+    );
+  end else begin : g_no_ecc
+    logic unused_ecc;
+    assign unused_ecc = ^{ecc.events, ecc.inject_applied, ecc_inject_write, ecc_clear_capture};
+    assign ecc.inject_arm = 1'b0;
+    assign ecc.inject = '0;
+    assign ecc_inject_refused = 1'b0;
+    assign ecc_corrected_word = '0;
+    assign ecc_uncorrectable_word = '0;
+    assign ecc_capture_word = '0;
+    assign ecc_inject_word = '0;
+    assign ecc_fatal = 1'b0;
+    assign ecc_irq_corrected = 1'b0;
+    assign ecc_irq_uncorrectable = 1'b0;
+    assign ecc_irq_fatal = 1'b0;
   end
 
 endmodule

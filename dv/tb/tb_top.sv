@@ -6,7 +6,8 @@ module tb_top
     parameter bit ENCODER_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
     parameter bit SHORTENING_EN = 1'b1,
-    parameter bit SOFT_EN = 1'b1
+    parameter bit SOFT_EN = 1'b1,
+    parameter bit ECC_EN = 1'b1
 );
 
   // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
@@ -21,7 +22,8 @@ module tb_top
       .ENCODER_EN(ENCODER_EN),
       .STATS_EN(STATS_EN),
       .SHORTENING_EN(SHORTENING_EN),
-      .SOFT_EN(SOFT_EN)
+      .SOFT_EN(SOFT_EN),
+      .ECC_EN(ECC_EN)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),

@@ -44,8 +44,8 @@ module hv_regs_checker
     input enc_response_valid,
 
     // Interrupt
-    input [8:0] irq_status,
-    input [8:0] irq_enable
+    input [11:0] irq_status,
+    input [11:0] irq_enable
 );
 
   int unsigned walk_cycles;
