@@ -92,6 +92,7 @@ module hv_egress
   logic [SLOT_SYMBOLS-1:0] s1_hard;
   element_t [SLOT_SYMBOLS-1:0] s1_element;
   logic [WEIGHT_W-1:0] s1_weight;
+  ecc_flags_t s1_ecc;
   frame_t s1_frame;
 
   always_ff @(posedge clk) begin
@@ -106,6 +107,7 @@ module hv_egress
     if (advance) begin
       s1_hard   <= decision.hard;
       s1_weight <= decision.syndrome_weight;
+      s1_ecc    <= decision.ecc;
       if (decision.record_valid) begin
         s1_frame.tag <= decision.record.tag;
         s1_frame.ksel <= decision.record.profile.ksel;
@@ -211,6 +213,8 @@ module hv_egress
       status.tlast_early = s1_tag.tlast_early;
       status.tlast_missing = s1_tag.tlast_missing;
       status.syndrome_weight = s1_weight;
+      status.ecc_corrected = s1_ecc.corrected;
+      status.ecc_uncorrectable = s1_ecc.uncorrectable;
     end
   end
 

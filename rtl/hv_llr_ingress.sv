@@ -209,6 +209,7 @@ module hv_llr_ingress
   assign chain_in.check = '0;
   assign chain_in.record_valid = chain_record_valid_q;
   assign chain_in.record = chain_record_q;
+  assign chain_in.ecc = '0;
 
   // Channel hard decisions, written as the slot is presented and read back CHANNEL_DELAY advances
   // later. The read address runs one word ahead of the write address.

@@ -84,10 +84,12 @@ module hv_syndrome
     end
   end
 
-  // Slot pipeline: each advance moves the tag, the hard decisions and the frame record one step
-  // on. Step 1 writes the history and reads the taps, step 2 rotates them, step 3 folds the columns,
-  // step 4 counts the unsatisfied checks, step 5 sums the slot and step 6 holds the decisions.
+  // Slot pipeline: each advance moves the tag, the ECC flags, the hard decisions and the frame
+  // record one step on. Step 1 writes the history and reads the taps, step 2 rotates them, step 3
+  // folds the columns, step 4 counts the unsatisfied checks, step 5 sums the slot and step 6 holds
+  // the decisions.
   slot_tag_t tag_q[1:STEPS];
+  ecc_flags_t ecc_q[1:STEPS-1];
   logic record_valid_q[1:STEPS];
   frame_record_t record_q[1:STEPS];
   logic [SLOT_SYMBOLS-1:0] hard_q[1:STEPS];
@@ -98,12 +100,19 @@ module hv_syndrome
         tag_q[step] <= '0;
         record_valid_q[step] <= 1'b0;
       end
+      for (int step = 1; step < STEPS; step++) begin
+        ecc_q[step] <= '0;
+      end
     end else if (advance) begin
       tag_q[1] <= chain_out.tag;
+      ecc_q[1] <= chain_out.ecc;
       record_valid_q[1] <= chain_out.record_valid;
       for (int step = 2; step <= STEPS; step++) begin
         tag_q[step] <= tag_q[step-1];
         record_valid_q[step] <= record_valid_q[step-1];
+      end
+      for (int step = 2; step < STEPS; step++) begin
+        ecc_q[step] <= ecc_q[step-1];
       end
     end
   end
@@ -336,15 +345,18 @@ module hv_syndrome
     end
   end
 
-  // Step 6: decisions out. The weight register sums the frame so far and is complete on the
-  // frame's last slot.
+  // Step 6: decisions out. The weight and ECC flag registers sum the frame so far and are complete
+  // on the frame's last slot.
   logic [WEIGHT_W-1:0] s6_weight;
+  ecc_flags_t s6_ecc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s6_weight <= '0;
+      s6_ecc <= '0;
     end else if (advance && tag_q[5].valid) begin
       s6_weight <= (tag_q[5].first ? '0 : s6_weight) + WEIGHT_W'(slot_weight);
+      s6_ecc <= (tag_q[5].first ? '0 : s6_ecc) | ecc_q[5];
     end
   end
 
@@ -353,6 +365,7 @@ module hv_syndrome
   assign decision.record_valid = record_valid_q[6];
   assign decision.record = record_q[6];
   assign decision.syndrome_weight = s6_weight;
+  assign decision.ecc = s6_ecc;
 
   // Reliabilities, formed on entry with the SHIFT of the entering slot's frame and delayed with the
   // hard decisions
