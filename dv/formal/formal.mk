@@ -85,7 +85,8 @@ FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_check
 FORMAL_CHECKS := $(MACRO_MODELS) -f $(PRIM_LIST) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
 # The lint wrappers' lists bring the primitives themselves
 FORMAL_WRAPPER_CHECKS := $(MACRO_MODELS) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
-FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
+FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_ecc_regs_checker.sv \
+  rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
 FORMAL_BACK_CHECKS := rtl/check/hv_syndrome_checker.sv rtl/check/hv_egress_checker.sv \
   rtl/check/hv_back_binds.sv $(FORMAL_EGRESS_TWINS)
 FORMAL_ENC_CHECKS := rtl/check/hv_encoder_checker.sv rtl/check/hv_encoder_binds.sv $(FORMAL_ENC_TWINS) \

@@ -5,7 +5,7 @@ TESTS += regs
 
 # The checker joins here until the shared checker list carries it
 REGS_CHECKER := $(if $(shell grep -s hv_regs_checker $(CHECK_LIST)),,\
-  rtl/check/hv_regs_checker.sv rtl/check/hv_regs_binds.sv)
+  rtl/check/hv_regs_checker.sv rtl/check/hv_ecc_regs_checker.sv rtl/check/hv_regs_binds.sv)
 REGS_SOURCES := $(MACRO_MODELS) -f $(PRIM_LIST) -f $(CHECK_LIST) $(REGS_CHECKER) -f dv/regs/tb_regs.f
 REGS_WAIVERS := dv/regs/tb_regs.vlt
 REGS_SEEDS := 1 2

@@ -5,6 +5,7 @@ rtl/check/hv_record_queue_checker.sv
 rtl/check/hv_stage_checker.sv
 rtl/check/hv_stage_binds.sv
 rtl/check/hv_regs_checker.sv
+rtl/check/hv_ecc_regs_checker.sv
 rtl/check/hv_regs_binds.sv
 rtl/check/hv_frame_sched_checker.sv
 rtl/check/hv_llr_ingress_checker.sv

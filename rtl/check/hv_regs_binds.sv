@@ -31,3 +31,21 @@ bind hv_regs hv_regs_checker u_hv_regs_checker (
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q)
 );
+
+bind hv_ecc_regs hv_ecc_regs_checker u_hv_ecc_regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .inject_write(inject_write),
+    .written_arm(written.arm),
+    .armed(armed_q),
+    .inject_arm(ecc.inject_arm),
+    .inject(ecc.inject),
+    .inject_applied(ecc.inject_applied),
+    .clear_counters(clear_counters),
+    .corrected_count(corrected_count_q),
+    .uncorrectable_count(uncorrectable_count_q),
+    .clear_capture(clear_capture),
+    .capture_valid(capture_q.valid),
+    .capture(capture_q),
+    .fatal(fatal)
+);
