@@ -27,10 +27,10 @@ module tb_regs;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h3BFC_1F30;
   localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1B0C_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h1FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h3FFC_3F90;
   localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1F0C_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
@@ -39,14 +39,41 @@ module tb_regs;
   localparam logic [APB_DATA_W-1:0] STATUS_PENDING = 32'h2;
   localparam logic [APB_DATA_W-1:0] STATUS_INACTIVE_LOCKED = 32'h4;
   localparam logic [APB_DATA_W-1:0] STATUS_COMMIT_ERROR = 32'h8;
-  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
-  localparam logic [APB_DATA_W-1:0] IRQ_ALL = 32'h1FF;
+  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'hDDE;
+  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET_NO_ECC = 32'h1DE;
+  localparam logic [APB_DATA_W-1:0] IRQ_ALL = 32'hFFF;
+  localparam logic [APB_DATA_W-1:0] IRQ_ALL_NO_ECC = 32'h1FF;
 
   // Interrupt bits
   localparam int unsigned IRQ_COMMIT_DONE = 0;
   localparam int unsigned IRQ_COMMIT_FAIL = 1;
   localparam int unsigned IRQ_DEC_INVALID = 2;
   localparam int unsigned IRQ_DEC_UNCORRECTABLE = 5;
+  localparam int unsigned IRQ_ECC_CORRECTED = 9;
+  localparam int unsigned IRQ_ECC_UNCORRECTABLE = 10;
+  localparam int unsigned IRQ_ECC_FATAL = 11;
+
+  // Window memory ECC
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORRECTED = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORRECT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CAPTURE = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_INJECT = 12'h06C;
+  localparam logic [APB_DATA_W-1:0] CTRL_CLEAR_ECC_CAPTURE = 32'h4;
+  localparam int unsigned STATUS_ECC_FATAL = 4;
+  localparam int unsigned ECC_MEMORIES = 3;
+  localparam int MEMORY_WINDOW = 0;
+  localparam int MEMORY_RECORD = 1;
+  localparam int MEMORY_CONTROL = 2;
+  localparam int unsigned ECC_ROUNDS = 40;
+  // Cycles from a stage's event pulse to the counters, the capture and the interrupt
+  localparam int unsigned ECC_REGISTER_LATENCY = 2;
+`ifdef HV_LAYOUT
+  localparam int unsigned WINDOW_BANKS = 96;
+  localparam int unsigned RECORD_BANKS = 16;
+`else
+  localparam int unsigned WINDOW_BANKS = 144;
+  localparam int unsigned RECORD_BANKS = 28;
+`endif
 
   // Table words
   localparam int unsigned CFG_WORD = 0;
@@ -113,12 +140,15 @@ module tb_regs;
   hv_event_if minimal_dec_events ();
   hv_event_if minimal_corrected_events ();
   hv_event_if minimal_enc_events ();
+  hv_ecc_if ecc ();
+  hv_ecc_if minimal_ecc ();
 
   // Every option, and none
   hv_regs #(
       .ENCODER_EN(1),
       .STATS_EN(1),
-      .SHORTENING_EN(1)
+      .SHORTENING_EN(1),
+      .ECC_EN(1)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -139,14 +169,16 @@ module tb_regs;
       .enc_bank(enc_bank),
       .dec_events(dec_events),
       .corrected_events(corrected_events),
-      .enc_events(enc_events)
+      .enc_events(enc_events),
+      .ecc(ecc)
   );
 
   hv_regs #(
       .ENCODER_EN(0),
       .STATS_EN(0),
       .SHORTENING_EN(0),
-      .SOFT_EN(0)
+      .SOFT_EN(0),
+      .ECC_EN(0)
   ) dut_minimal (
       .clk(clk),
       .rst_n(rst_n),
@@ -167,7 +199,8 @@ module tb_regs;
       .enc_bank(minimal_enc_bank),
       .dec_events(minimal_dec_events),
       .corrected_events(minimal_corrected_events),
-      .enc_events(minimal_enc_events)
+      .enc_events(minimal_enc_events),
+      .ecc(minimal_ecc)
   );
 
   int unsigned checks;
@@ -688,7 +721,7 @@ module tb_regs;
     for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0);
     expect_word(ADDR_ID, ID_VALUE, 0, MINIMAL);
     expect_word(ADDR_BUILD, BUILD_NO_OPTIONS, 0, MINIMAL);
-    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, 0, MINIMAL);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET_NO_ECC, 0, MINIMAL);
     check(dec_bank.active == 0 && enc_bank.active == 0, "bank 0 not active after reset");
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int p = 0; p < PROFILES; p++) begin
@@ -721,7 +754,7 @@ module tb_regs;
     expect_word(counter_address(0), '0);
     // Byte strobes
     write_word(ADDR_IRQ_ENABLE, '1, 4'b0001);
-    expect_word(ADDR_IRQ_ENABLE, 32'h1FF);
+    expect_word(ADDR_IRQ_ENABLE, 32'hDFF);
     write_word(ADDR_IRQ_ENABLE, '0, 4'b0010);
     expect_word(ADDR_IRQ_ENABLE, 32'h0FF);
     write_word(ADDR_IRQ_ENABLE, '0, 4'b1100);
@@ -1312,6 +1345,482 @@ module tb_regs;
     check(status == '0, "IRQ_STATUS not clear");
   endtask
 
+  // Window memory ECC
+  logic [APB_DATA_W-1:0] expected_ecc_corrected;
+  logic [APB_DATA_W-1:0] expected_ecc_uncorrect;
+  int unsigned arm_pulses;
+  int unsigned minimal_arm_pulses;
+  ecc_inject_t arm_fields;
+
+  always @(posedge clk) begin
+    if (rst_n && ecc.inject_arm) begin
+      arm_pulses++;
+      arm_fields = ecc.inject;
+    end
+    if (rst_n && minimal_ecc.inject_arm) minimal_arm_pulses++;
+  end
+
+  function automatic int banks_of(int memory);
+    case (memory)
+      MEMORY_WINDOW: return WINDOW_BANKS;
+      MEMORY_RECORD: return RECORD_BANKS;
+      MEMORY_CONTROL: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] inject_value(
+      bit arm, bit double_flip, int memory, int stage, int bank, int first_bit, int second_bit);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    value[0] = arm;
+    value[1] = double_flip;
+    value[3:2] = 2'(memory);
+    value[7:4] = 4'(stage);
+    value[15:8] = 8'(bank);
+    value[21:16] = 6'(first_bit);
+    value[29:24] = 6'(second_bit);
+    return value;
+  endfunction
+
+  function automatic ecc_inject_t inject_fields(logic [APB_DATA_W-1:0] value);
+    ecc_inject_t fields;
+    fields.stage = value[7:4];
+    fields.memory = ecc_memory_e'(value[3:2]);
+    fields.bank = value[15:8];
+    fields.first_bit = value[21:16];
+    fields.second_bit = value[29:24];
+    fields.double = value[1];
+    return fields;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] capture_value(int stage, ecc_event_t stage_event);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    value[0] = 1'b1;
+    value[2:1] = stage_event.memory;
+    value[7:4] = 4'(stage);
+    value[15:8] = stage_event.bank;
+    value[16+:ECC_ADDRESS_W] = stage_event.address;
+    return value;
+  endfunction
+
+  function automatic ecc_event_t random_event(bit corrected, bit uncorrectable, bit fatal);
+    ecc_event_t value;
+    int memory;
+    memory = fatal ? MEMORY_CONTROL : $urandom_range(ECC_MEMORIES - 1, 0);
+    value.corrected = corrected;
+    value.uncorrectable = uncorrectable;
+    value.fatal = fatal;
+    value.memory = ecc_memory_e'(memory);
+    value.bank = ECC_BANK_W'($urandom_range(banks_of(memory) - 1, 0));
+    value.address = ECC_ADDRESS_W'($urandom_range(WINDOW - 1, 0));
+    return value;
+  endfunction
+
+  // A corrected and an uncorrectable word in every stage, none fatal
+  function automatic ecc_event_t [STAGES-1:0] every_stage();
+    ecc_event_t [STAGES-1:0] events;
+    for (int s = 0; s < STAGES; s++) events[s] = random_event(1, 1, 0);
+    return events;
+  endfunction
+
+  // Stage events in one cycle, on both units
+  task automatic ecc_pulse(ecc_event_t [STAGES-1:0] events);
+    @(negedge clk);
+    ecc.events = events;
+    minimal_ecc.events = events;
+    @(negedge clk);
+    ecc.events = '0;
+    minimal_ecc.events = '0;
+  endtask
+
+  task automatic count_ecc(ecc_event_t [STAGES-1:0] events);
+    int corrected;
+    int uncorrectable;
+    corrected = 0;
+    uncorrectable = 0;
+    for (int s = 0; s < STAGES; s++) begin
+      corrected += int'(events[s].corrected);
+      uncorrectable += int'(events[s].uncorrectable);
+    end
+    ecc_pulse(events);
+    expected_ecc_corrected = saturate(expected_ecc_corrected, corrected);
+    expected_ecc_uncorrect = saturate(expected_ecc_uncorrect, uncorrectable);
+  endtask
+
+  task automatic expect_ecc_counters();
+    expect_word(ADDR_ECC_CORRECTED, expected_ecc_corrected);
+    expect_word(ADDR_ECC_UNCORRECT, expected_ecc_uncorrect);
+  endtask
+
+  task automatic expect_inject(logic [APB_DATA_W-1:0] value, bit expect_error,
+                               logic [APB_DATA_W-1:0] kept, string what);
+    int unsigned pulses;
+    pulses = arm_pulses;
+    write_word(ADDR_ECC_INJECT, value, 4'hF, expect_error);
+    expect_word(ADDR_ECC_INJECT, kept);
+    check(arm_pulses == pulses + (!expect_error && value[0] ? 1 : 0), $sformatf(
+          "%s: %0d arm pulses", what, arm_pulses - pulses));
+  endtask
+
+  task automatic apply_injection();
+    @(negedge clk);
+    ecc.inject_applied = 1'b1;
+    @(negedge clk);
+    ecc.inject_applied = 1'b0;
+  endtask
+
+  task automatic test_ecc_counting();
+    ecc_event_t [STAGES-1:0] events;
+    ecc_event_t [STAGES-1:0] first_capture;
+    int first_stage;
+    logic [APB_DATA_W-1:0] status;
+
+    // Every register mapped and zero, and zero without ECC too
+    expect_ecc_counters();
+    expect_word(ADDR_ECC_CAPTURE, '0);
+    expect_word(ADDR_ECC_INJECT, '0);
+    expect_word(ADDR_ECC_CORRECTED, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_UNCORRECT, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_CAPTURE, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_INJECT, '0, 0, MINIMAL);
+    for (int u = 0; u < UNITS; u++) begin
+      for (int address = 'h04C; address < 'h060; address += 4) begin
+        expect_word(APB_ADDR_W'(address), '0, 1, u);
+      end
+      expect_word(12'h070, '0, 1, u);
+    end
+    write_word(ADDR_ECC_CORRECTED, '1);
+    write_word(ADDR_ECC_CAPTURE, '1);
+    expect_word(ADDR_ECC_CORRECTED, '0);
+    expect_word(ADDR_ECC_CAPTURE, '0);
+
+    // Random sets of stages in one cycle: each counter adds the number of stages, and the capture
+    // takes the lowest stage of the first set with an uncorrectable word
+    first_stage = -1;
+    for (int round = 0; round < ECC_ROUNDS; round++) begin
+      for (int s = 0; s < STAGES; s++) begin
+        events[s] = round == 0 ? random_event(1, 1, 0) :
+            random_event(1'($urandom_range(1, 0)), $urandom_range(3, 0) == 0, 0);
+      end
+      if (first_stage < 0) begin
+        for (int s = STAGES - 1; s >= 0; s--) if (events[s].uncorrectable) first_stage = s;
+        first_capture = events;
+      end
+      count_ecc(events);
+      if (round % 8 == 0) expect_ecc_counters();
+    end
+    expect_ecc_counters();
+    check(expected_ecc_corrected >= STAGES && first_stage == 0, "first round not counted");
+    expect_word(ADDR_ECC_CAPTURE, capture_value(first_stage, first_capture[first_stage]));
+
+    // Corrected words raise a source that is disabled at reset, uncorrectable ones one that is not
+    expect_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_ECC_CORRECTED | 1 << IRQ_ECC_UNCORRECTABLE));
+    check(irq[FULL], "irq low after uncorrectable words");
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    events = '0;
+    events[5] = random_event(1, 0, 0);
+    count_ecc(events);
+    expect_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_ECC_CORRECTED));
+    check(!irq[FULL], "irq for a corrected word with its source disabled");
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET | APB_DATA_W'(1 << IRQ_ECC_CORRECTED));
+    @(negedge clk);
+    check(irq[FULL], "irq low with ECC_CORRECTED enabled");
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+
+    // Latency from the stage's pulse, read inside the unit
+    events = '0;
+    events[8] = random_event(1, 1, 0);
+    @(negedge clk);
+    ecc.events = events;
+    @(negedge clk);
+    ecc.events = '0;
+    repeat (ECC_REGISTER_LATENCY - 1) @(negedge clk);
+    check(dut.g_ecc.u_ecc_regs.corrected_count_q == saturate(expected_ecc_corrected, 1
+          ) && dut.g_ecc.u_ecc_regs.uncorrectable_count_q == saturate(expected_ecc_uncorrect, 1
+          ) && dut.irq_status_q[IRQ_ECC_UNCORRECTABLE] && irq[FULL], $sformatf(
+          "event not counted and raised %0d cycles after its pulse", ECC_REGISTER_LATENCY));
+    expected_ecc_corrected = saturate(expected_ecc_corrected, 1);
+    expected_ecc_uncorrect = saturate(expected_ecc_uncorrect, 1);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+
+    // Without ECC nothing is counted, captured or raised
+    expect_word(ADDR_ECC_CORRECTED, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_UNCORRECT, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_CAPTURE, '0, 0, MINIMAL);
+    read_word(ADDR_IRQ_STATUS, status, 0, MINIMAL);
+    check(status[IRQ_ECC_FATAL:IRQ_ECC_CORRECTED] == '0, "ECC interrupt without ECC");
+
+    // An event in the cycle of CLEAR_COUNTERS is not counted, one in the next cycle is
+    events = every_stage();
+    fork
+      write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ecc.events = events;
+        @(negedge clk);
+        ecc.events = '0;
+      end
+    join
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expected_ecc_corrected = '0;
+    expected_ecc_uncorrect = '0;
+    expect_ecc_counters();
+    fork
+      write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+      begin
+        repeat (3) @(negedge clk);
+        ecc.events = events;
+        @(negedge clk);
+        ecc.events = '0;
+      end
+    join
+    expected_ecc_corrected = STAGES;
+    expected_ecc_uncorrect = STAGES;
+    expect_ecc_counters();
+    expect_word(ADDR_CTRL, '0);
+
+    // Saturation, from counts placed just below the limit: 12 stages at once step over it
+    @(negedge clk);
+    force dut.g_ecc.u_ecc_regs.corrected_count_q = COUNTER_MAX - 32'd5;
+    force dut.g_ecc.u_ecc_regs.uncorrectable_count_q = COUNTER_MAX - 32'd1;
+    @(negedge clk);
+    release dut.g_ecc.u_ecc_regs.corrected_count_q;
+    release dut.g_ecc.u_ecc_regs.uncorrectable_count_q;
+    expected_ecc_corrected = COUNTER_MAX - 32'd5;
+    expected_ecc_uncorrect = COUNTER_MAX - 32'd1;
+    events = '0;
+    events[0] = random_event(1, 0, 0);
+    events[11] = random_event(1, 0, 0);
+    count_ecc(events);
+    expect_ecc_counters();
+    count_ecc(every_stage());
+    count_ecc(every_stage());
+    expect_ecc_counters();
+    check(expected_ecc_corrected == COUNTER_MAX && expected_ecc_uncorrect == COUNTER_MAX,
+          "ECC saturation model");
+    write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
+    expected_ecc_corrected = '0;
+    expected_ecc_uncorrect = '0;
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expect_ecc_counters();
+    expect_counters();
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  task automatic test_ecc_capture();
+    ecc_event_t [STAGES-1:0] events;
+    ecc_event_t [STAGES-1:0] earlier;
+    ecc_event_t [STAGES-1:0] during;
+    logic [APB_DATA_W-1:0] kept;
+    logic [APB_DATA_W-1:0] status;
+
+    // Lowest stage first, corrected-only stages below it do not count
+    write_word(ADDR_CTRL, CTRL_CLEAR_ECC_CAPTURE);
+    expect_word(ADDR_ECC_CAPTURE, '0);
+    expect_word(ADDR_CTRL, '0);
+    events = '0;
+    events[2] = random_event(1, 0, 0);
+    events[4] = random_event(1, 1, 0);
+    events[9] = random_event(0, 1, 0);
+    events[11] = random_event(0, 1, 0);
+    count_ecc(events);
+    kept = capture_value(4, events[4]);
+    expect_word(ADDR_ECC_CAPTURE, kept);
+
+    // Held through later events, also of lower stages
+    events = '0;
+    events[0] = random_event(0, 1, 0);
+    count_ecc(events);
+    expect_word(ADDR_ECC_CAPTURE, kept);
+
+    // Cleared with one event in the cycle before the clear and one in its cycle: only the second
+    earlier = '0;
+    earlier[1] = random_event(0, 1, 0);
+    during = '0;
+    during[6] = random_event(0, 1, 0);
+    during[7] = random_event(0, 1, 0);
+    fork
+      write_word(ADDR_CTRL, CTRL_CLEAR_ECC_CAPTURE);
+      begin
+        @(negedge clk);
+        ecc.events = earlier;
+        @(negedge clk);
+        ecc.events = during;
+        @(negedge clk);
+        ecc.events = '0;
+      end
+    join
+    expected_ecc_uncorrect = saturate(expected_ecc_uncorrect, 3);
+    expect_word(ADDR_ECC_CAPTURE, capture_value(6, during[6]));
+
+    // Each memory at its highest bank and address, in every stage
+    for (int memory = 0; memory < ECC_MEMORIES; memory++) begin
+      for (int s = 0; s < STAGES; s++) begin
+        write_word(ADDR_CTRL, CTRL_CLEAR_ECC_CAPTURE);
+        events = '0;
+        events[s] = random_event(0, 1, 0);
+        events[s].memory = ecc_memory_e'(memory);
+        events[s].bank = ECC_BANK_W'(banks_of(memory) - 1 - (s % 2));
+        events[s].address = ECC_ADDRESS_W'(s % 2 == 0 ? WINDOW - 1 : s);
+        if (banks_of(memory) == 1) events[s].bank = '0;
+        count_ecc(events);
+        expect_word(ADDR_ECC_CAPTURE, capture_value(s, events[s]));
+      end
+    end
+
+    // Fatal: sticky in STATUS until reset, raised as its own source
+    read_word(ADDR_STATUS, status);
+    check(!status[STATUS_ECC_FATAL], "ECC_FATAL before a fatal event");
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+    write_word(ADDR_CTRL, CTRL_CLEAR_ECC_CAPTURE);
+    events = '0;
+    events[10] = random_event(0, 1, 1);
+    events[3] = random_event(1, 0, 0);
+    count_ecc(events);
+    read_word(ADDR_STATUS, status);
+    check(status[STATUS_ECC_FATAL], "ECC_FATAL not set");
+    expect_word(ADDR_ECC_CAPTURE, capture_value(10, events[10]));
+    expect_word(
+        ADDR_IRQ_STATUS,
+        APB_DATA_W'(1 << IRQ_ECC_CORRECTED | 1 << IRQ_ECC_UNCORRECTABLE | 1 << IRQ_ECC_FATAL));
+    write_word(ADDR_IRQ_ENABLE, APB_DATA_W'(1 << IRQ_ECC_FATAL));
+    @(negedge clk);
+    check(irq[FULL], "irq low with ECC_FATAL enabled");
+    write_word(ADDR_IRQ_STATUS, APB_DATA_W'(1 << IRQ_ECC_FATAL));
+    @(negedge clk);
+    check(!irq[FULL], "irq after ECC_FATAL cleared");
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    write_word(ADDR_CTRL, CTRL_CLEAR_COUNTERS | CTRL_CLEAR_ECC_CAPTURE);
+    write_word(ADDR_STATUS, '1);
+    repeat (10) @(negedge clk);
+    read_word(ADDR_STATUS, status);
+    check(status[STATUS_ECC_FATAL], "ECC_FATAL cleared without reset");
+    expected_ecc_corrected = '0;
+    expected_ecc_uncorrect = '0;
+    for (int c = 0; c < COUNTERS; c++) expected_count[c] = '0;
+    expect_ecc_counters();
+    expect_word(ADDR_ECC_CAPTURE, '0);
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL);
+
+    // Without ECC: no fatal status, no capture, and the clear bit is accepted
+    read_word(ADDR_STATUS, status, 0, MINIMAL);
+    check(!status[STATUS_ECC_FATAL], "ECC_FATAL without ECC");
+    write_word(ADDR_CTRL, CTRL_CLEAR_ECC_CAPTURE, 4'hF, 0, MINIMAL);
+    expect_word(ADDR_ECC_CAPTURE, '0, 0, MINIMAL);
+    read_word(ADDR_IRQ_STATUS, status, 0, MINIMAL);
+    check(status[IRQ_ECC_FATAL:IRQ_ECC_CORRECTED] == '0, "ECC interrupt without ECC");
+    write_word(ADDR_IRQ_STATUS, IRQ_ALL, 4'hF, 0, MINIMAL);
+  endtask
+
+  task automatic test_ecc_inject();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] kept;
+    logic [APB_DATA_W-1:0] refused[$];
+
+    // Read-back of every field, reserved bits dropped, and byte strobes
+    value = inject_value(0, 1, MEMORY_RECORD, 11, RECORD_BANKS - 1, 63, 42);
+    expect_inject(value | 32'hC0C0_0000, 0, value, "fields");
+    write_word(ADDR_ECC_INJECT, 32'h0000_0500, 4'b0010);
+    value[15:8] = 8'h05;
+    expect_word(ADDR_ECC_INJECT, value);
+    write_word(ADDR_ECC_INJECT, 32'h2A15_0000, 4'b0100);
+    value[21:16] = 6'h15;
+    expect_word(ADDR_ECC_INJECT, value);
+    write_word(ADDR_ECC_INJECT, 32'h0000_0000, 4'b0000);
+    expect_word(ADDR_ECC_INJECT, value);
+    check(arm_pulses == 0, "arm pulse from a write without ARM");
+
+    // Refused: STAGE 12 to 15, MEMORY 3, a bank past its memory, also from a strobed byte
+    for (int stage = STAGES; stage < 16; stage++) begin
+      refused.push_back(inject_value(1, 0, MEMORY_WINDOW, stage, 0, 0, 0));
+    end
+    refused.push_back(inject_value(1, 0, 3, 0, 0, 0, 0));
+    refused.push_back(inject_value(0, 0, 3, 5, 0, 1, 2));
+    refused.push_back(inject_value(1, 0, MEMORY_WINDOW, 0, WINDOW_BANKS, 0, 0));
+    refused.push_back(inject_value(1, 0, MEMORY_RECORD, 1, RECORD_BANKS, 0, 0));
+    refused.push_back(inject_value(1, 0, MEMORY_CONTROL, 2, 1, 0, 0));
+    refused.push_back(inject_value(0, 1, MEMORY_CONTROL, 2, 255, 0, 0));
+    refused.push_back(inject_value(1, 0, MEMORY_WINDOW, 3, 255, 0, 0));
+    foreach (refused[r]) expect_inject(refused[r], 1, value, $sformatf("refusal %0d", r));
+    value = inject_value(0, 0, MEMORY_WINDOW, 0, WINDOW_BANKS - 1, 0, 0);
+    expect_inject(value, 0, value, "highest window bank");
+    write_word(ADDR_ECC_INJECT, APB_DATA_W'(MEMORY_RECORD << 2 | 1), 4'b0001, 1);
+    expect_word(ADDR_ECC_INJECT, value);
+    expect_inject(inject_value(0, 0, MEMORY_CONTROL, 0, 0, 0, 0), 0, inject_value(
+                  0, 0, MEMORY_CONTROL, 0, 0, 0, 0), "control bank");
+    check(arm_pulses == 0, "arm pulse from a refused write");
+
+    // The example of the specification: one arm pulse with the fields, ARM held until applied
+    value = 32'h0005_0A01;
+    expect_inject(value, 0, value, "arming");
+    check(arm_fields == inject_fields(value), "arm pulse fields differ from the write");
+    repeat (20) @(negedge clk);
+    check(ecc.inject == inject_fields(value) && !ecc.inject_arm, "injection not held steady");
+    kept = value;
+    expect_inject(inject_value(0, 0, MEMORY_WINDOW, 1, 1, 1, 1), 1, kept, "write while armed");
+    expect_inject(inject_value(1, 1, MEMORY_RECORD, 2, 2, 2, 2), 1, kept, "arming while armed");
+    expect_inject(inject_value(1, 1, 3, 15, 255, 2, 2), 1, kept, "bad arming while armed");
+    write_word(ADDR_ECC_INJECT, 32'h0000_0000, 4'b0000, 1);
+    apply_injection();
+    expect_word(ADDR_ECC_INJECT, kept & ~32'h1);
+    check(ecc.inject == inject_fields(value), "fields changed when applied");
+
+    // Every memory and a double flip, each applied in turn
+    for (int memory = 0; memory < ECC_MEMORIES; memory++) begin
+      value = inject_value(
+          1,
+          memory != 1,
+          memory,
+          STAGES - 1 - memory,
+          banks_of(
+              memory
+          ) - 1,
+          $urandom_range(
+              63, 0
+          ),
+          $urandom_range(
+              63, 0)
+      );
+      expect_inject(value, 0, value, "arming each memory");
+      check(arm_fields == inject_fields(value), "arm pulse fields differ from the write");
+      apply_injection();
+      expect_word(ADDR_ECC_INJECT, value & ~32'h1);
+    end
+
+    // Without ECC every write is taken without an error and without effect
+    write_word(ADDR_ECC_INJECT, 32'h0005_0A01, 4'hF, 0, MINIMAL);
+    write_word(ADDR_ECC_INJECT, inject_value(1, 1, 3, 15, 255, 63, 63), 4'hF, 0, MINIMAL);
+    write_word(ADDR_ECC_CORRECTED, '1, 4'hF, 0, MINIMAL);
+    expect_word(ADDR_ECC_INJECT, '0, 0, MINIMAL);
+    expect_word(ADDR_ECC_CORRECTED, '0, 0, MINIMAL);
+    check(minimal_arm_pulses == 0 && minimal_ecc.inject == '0, "injection without ECC");
+    write_word(ADDR_IRQ_ENABLE, '1, 4'hF, 0, MINIMAL);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ALL_NO_ECC, 0, MINIMAL);
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET_NO_ECC, 4'hF, 0, MINIMAL);
+    write_word(ADDR_IRQ_ENABLE, '1);
+    expect_word(ADDR_IRQ_ENABLE, IRQ_ALL);
+    write_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
+
+    // Left armed, for the reset test
+    value = inject_value(1, 0, MEMORY_WINDOW, 7, 3, 9, 0);
+    expect_inject(value, 0, value, "arming before reset");
+  endtask
+
+  task automatic test_ecc();
+    expected_ecc_corrected = '0;
+    expected_ecc_uncorrect = '0;
+    arm_pulses = 0;
+    minimal_arm_pulses = 0;
+    test_ecc_counting();
+    test_ecc_capture();
+    test_ecc_inject();
+    $display("tb_regs: ECC: %0d arm pulses", arm_pulses);
+  endtask
+
   task automatic test_reset_in_transfer();
     count_events(one_event(2), '0, 0, 0);
     @(negedge clk);
@@ -1337,6 +1846,12 @@ module tb_regs;
     expect_word(ADDR_IRQ_STATUS, '0);
     expect_word(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
     for (int c = 0; c < COUNTERS; c++) expect_word(counter_address(c), '0);
+    // Reset clears the ECC counters, the capture and an injection still armed
+    expect_word(ADDR_ECC_CORRECTED, '0);
+    expect_word(ADDR_ECC_UNCORRECT, '0);
+    expect_word(ADDR_ECC_CAPTURE, '0);
+    expect_word(ADDR_ECC_INJECT, '0);
+    check(!ecc.inject_arm && ecc.inject == '0, "injection left on the chain after reset");
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int p = 0; p < PROFILES; p++) begin
         expect_lookup(0, bank, p, disabled_profile(p), 0);
@@ -1379,6 +1894,10 @@ module tb_regs;
     minimal_enc_events.events = '0;
     minimal_corrected_events.corrected_ones = '0;
     minimal_corrected_events.corrected_zeros = '0;
+    ecc.events = '0;
+    ecc.inject_applied = 1'b0;
+    minimal_ecc.events = '0;
+    minimal_ecc.inject_applied = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < PROFILES; p++) begin
         for (int w = 0; w < PROFILE_WORDS; w++) shadow[b][p][w] = 'x;
@@ -1399,6 +1918,7 @@ module tb_regs;
     test_irregular_rules();
     test_random_degrees();
     test_counters_and_irq();
+    test_ecc();
     test_reset_in_transfer();
 
     $display("tb_regs: wait states: register read %0d, write %0d; table read %0d, write %0d",
