@@ -20,6 +20,7 @@ module hv_egress_formal
     input logic                                 record_valid,
     input frame_record_t                        record,
     input logic              [    WEIGHT_W-1:0] syndrome_weight,
+    input ecc_flags_t                           ecc,
     // Choices of the tracked frame, of the tracked symbol in one of its slots and of the tracked
     // output beat
     input logic                                 pick_frame,
@@ -116,6 +117,7 @@ module hv_egress_formal
   assign decision.record_valid = record_valid;
   assign decision.record = record;
   assign decision.syndrome_weight = syndrome_weight;
+  assign decision.ecc = ecc;
 
   hv_egress #(
       .SOFT_EN(SOFT_EN)
@@ -482,6 +484,7 @@ module hv_egress_formal
         logic marker;
         logic [TAG_W-1:0] tag;
         logic [WEIGHT_W-1:0] weight;
+        ecc_flags_t ecc;
         logic early;
         logic missing;
       } frame_end_t;
@@ -494,6 +497,7 @@ module hv_egress_formal
         arriving.marker = marker;
         arriving.tag = marker ? record.tag : frame_tag_q;
         arriving.weight = syndrome_weight;
+        arriving.ecc = ecc;
         arriving.early = tag.tlast_early;
         arriving.missing = tag.tlast_missing;
       end
@@ -529,8 +533,13 @@ module hv_egress_formal
           assert (!leaving_end || leaving.marker || dut.s5_beat.user.syndrome_weight
               == leaving.weight && dut.s5_beat.user.uncorrectable == (leaving.weight != '0)
               && dut.s5_beat.user.tlast_early == leaving.early
-              && dut.s5_beat.user.tlast_missing == leaving.missing);
+              && dut.s5_beat.user.tlast_missing == leaving.missing
+              && dut.s5_beat.user.ecc_corrected == leaving.ecc.corrected
+              && dut.s5_beat.user.ecc_uncorrectable == leaving.ecc.uncorrectable);
           marker_beat_empty : assert (!(leaving_end && leaving.marker) || dut.s5_beat.data == '0);
+          marker_ecc_clear :
+          assert (!(leaving_end && leaving.marker) ||
+              !dut.s5_beat.user.ecc_corrected && !dut.s5_beat.user.ecc_uncorrectable);
         end
       end
 

@@ -31,6 +31,7 @@ module hv_regs_formal
   hv_event_if dec_events ();
   hv_event_if corrected_events ();
   hv_event_if enc_events ();
+  hv_ecc_if ecc ();
 
   // Lookups and events do not reach the properties and stay idle
   assign dec_table.request = 1'b0;
@@ -48,6 +49,8 @@ module hv_regs_formal
   assign enc_events.events = '0;
   assign enc_events.corrected_ones = '0;
   assign enc_events.corrected_zeros = '0;
+  assign ecc.events = '0;
+  assign ecc.inject_applied = 1'b0;
 
   assign dec_bank.in_use = dec_in_use;
   assign enc_bank.in_use = enc_in_use;
@@ -72,7 +75,8 @@ module hv_regs_formal
       .enc_bank        (enc_bank),
       .dec_events      (dec_events),
       .corrected_events(corrected_events),
-      .enc_events      (enc_events)
+      .enc_events      (enc_events),
+      .ecc             (ecc)
   );
 
   // Start in reset

@@ -17,6 +17,7 @@ bind hv_egress hv_egress_formal_checker #(
     .record_forced_slot(decision.record.forced_slot),
     .record_forced_info(decision.record.forced_info),
     .syndrome_weight   (decision.syndrome_weight),
+    .ecc               (decision.ecc),
     .beat_last         (s5_beat.last),
     .beat_user         (s5_beat.user),
     .beat_data         (s5_beat.data),

@@ -21,6 +21,7 @@ module hv_egress_formal_checker
     input logic        [    SLOT_INDEX_W-1:0] record_forced_slot,
     input logic        [          INFO_W-1:0] record_forced_info,
     input logic        [        WEIGHT_W-1:0] syndrome_weight,
+    input ecc_flags_t                         ecc,
     input logic                               beat_last,
     input dec_status_t                        beat_user,
     input logic        [          BEAT_W-1:0] beat_data,
@@ -121,6 +122,7 @@ module hv_egress_formal_checker
     logic marker;
     logic [TAG_W-1:0] tag;
     logic [WEIGHT_W-1:0] weight;
+    ecc_flags_t ecc;
     logic early;
     logic missing;
   } frame_end_t;
@@ -135,6 +137,7 @@ module hv_egress_formal_checker
     arriving.marker = marker;
     arriving.tag = marker ? record_tag : frame_tag;
     arriving.weight = syndrome_weight;
+    arriving.ecc = ecc;
     arriving.early = tag.tlast_early;
     arriving.missing = tag.tlast_missing;
   end
@@ -172,8 +175,15 @@ module hv_egress_formal_checker
   tlast_status :
   assert property (leaving_end && !leaving.marker |-> beat_user.syndrome_weight == leaving.weight
       && beat_user.uncorrectable == (leaving.weight != '0) && beat_user.tlast_early == leaving.early
-      && beat_user.tlast_missing == leaving.missing)
+      && beat_user.tlast_missing == leaving.missing
+      && beat_user.ecc_corrected == leaving.ecc.corrected
+      && beat_user.ecc_uncorrectable == leaving.ecc.uncorrectable)
   else $error("tlast beat status differs from the frame's last slot");
+
+  marker_ecc_clear :
+  assert property (leaving_end && leaving.marker |-> !beat_user.ecc_corrected
+      && !beat_user.ecc_uncorrectable)
+  else $error("error frame beat with ECC flags");
 
   marker_beat_empty :
   assert property (leaving_end && leaving.marker |-> beat_data == '0)
