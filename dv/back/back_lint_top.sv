@@ -16,6 +16,7 @@ module back_lint_top
     input check_record_t   chain_check,
     input logic            chain_record_valid,
     input frame_record_t   chain_record,
+    input ecc_flags_t      chain_ecc,
 
     input logic [SLOT_SYMBOLS-1:0] channel_hard,
 
@@ -49,6 +50,7 @@ module back_lint_top
   assign chain_out.check = chain_check;
   assign chain_out.record_valid = chain_record_valid;
   assign chain_out.record = chain_record;
+  assign chain_out.ecc = chain_ecc;
   assign channel.hard = channel_hard;
   assign frame_events = egress_events.events;
   assign corrected_ones = corrected_events.corrected_ones;

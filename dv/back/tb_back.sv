@@ -24,6 +24,7 @@ module tb_back
     frame_record_t record;
     posterior_slot_t posterior;
     slot_bits_t channel;
+    ecc_flags_t ecc;
   } chain_slot_t;
 
   typedef struct packed {
@@ -433,6 +434,15 @@ module tb_back
     return SOFT_W'($signed(posterior) < 0 ? -level : level);
   endfunction
 
+  // ECC flags of a slot, each set with a chance of one in `odds`
+  function automatic ecc_flags_t random_flags(int unsigned odds);
+    ecc_flags_t flags;
+    flags.corrected = $urandom_range(odds - 1, 0) == 0;
+    flags.uncorrectable = $urandom_range(odds - 1, 0) == 0;
+    return flags;
+  endfunction
+
+  // Empty slots and error markers carry stray flags, which no frame may take
   function automatic chain_slot_t empty_slot();
     chain_slot_t slot;
     slot.tag = '0;
@@ -440,6 +450,7 @@ module tb_back
     slot.record = random_record();
     slot.posterior = posterior_of(random_bits());
     slot.channel = random_bits();
+    slot.ecc = random_flags(4);
     return slot;
   endfunction
 
@@ -450,6 +461,7 @@ module tb_back
       chain_out.record <= '0;
       chain_out.posterior <= '0;
       chain_out.check <= '0;
+      chain_out.ecc <= '0;
       channel.hard <= '0;
     end else if (advance) begin
       chain_slot_t slot;
@@ -463,6 +475,7 @@ module tb_back
       chain_out.record <= slot.record;
       chain_out.posterior <= slot.posterior;
       channel.hard <= slot.channel;
+      chain_out.ecc <= slot.ecc;
     end
   end
 
@@ -521,6 +534,9 @@ module tb_back
   longint irregular_no_data;
   longint mixed_neighbours;
 
+  // Frames by the ECC flags of their status: none, corrected, uncorrectable, both
+  longint ecc_frames[4];
+
   function automatic void add_gap(int unsigned slots);
     repeat (slots) slot_queue.push_back(empty_slot());
     if (slots != 0) begin
@@ -535,6 +551,7 @@ module tb_back
     slot.record_valid = 1'b1;
     slot.record.error = 1'b1;
     slot.record.tag = tag;
+    slot.ecc = random_flags(2);
     slot_queue.push_back(slot);
     neighbour_valid = 1'b0;
 
@@ -563,6 +580,8 @@ module tb_back
     int unsigned beats;
     int unsigned info_symbol[$];
     int unsigned shift = $urandom_range(MAX_SOFT_SHIFT, 0);
+    int unsigned ecc_odds = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4 * length, length / 2);
+    ecc_flags_t frame_ecc = '0;
     slot_bits_t code[];
     slot_bits_t hard[];
     posterior_slot_t posterior[];
@@ -647,6 +666,8 @@ module tb_back
       chain_slot.record = slot == 0 ? record : random_record();
       chain_slot.posterior = posterior[slot];
       chain_slot.channel = channel_hard;
+      chain_slot.ecc = ecc_odds == 0 ? '0 : random_flags(ecc_odds);
+      frame_ecc |= chain_slot.ecc;
       slot_queue.push_back(chain_slot);
       if (STATS_EN) begin
         expected_ones += 64'(count_ones(channel_hard & ~hard[slot]));
@@ -683,6 +704,8 @@ module tb_back
         beat.user.uncorrectable = weight != 0;
         beat.user.tlast_early = early;
         beat.user.tlast_missing = missing;
+        beat.user.ecc_corrected = frame_ecc.corrected;
+        beat.user.ecc_uncorrectable = frame_ecc.uncorrectable;
         beat.user.syndrome_weight = WEIGHT_W'(weight);
       end
       expected_beats.push_back(beat);
@@ -708,6 +731,7 @@ module tb_back
     expected_uncorrectable += weight != 0;
     expected_early += early;
     expected_missing += missing;
+    ecc_frames[frame_ecc]++;
   endfunction
 
   // A random frame or error marker with the spread of lengths and sizes the units must handle
@@ -1202,6 +1226,9 @@ module tb_back
     irregular_shortened = 0;
     irregular_no_data = 0;
     mixed_neighbours = 0;
+    foreach (ecc_frames[kind]) begin
+      ecc_frames[kind] = 0;
+    end
 
     // Profiles: random legal ones for every K, then any given as table files
     for (int kind = 0; kind < KSELS; kind++) begin
@@ -1304,6 +1331,13 @@ module tb_back
       fail("no tlast beat met the conditions of the latency check");
     end
     check_irregular_cover();
+    $display("frames with no ECC flag %0d, corrected %0d, uncorrectable %0d, both %0d",
+             ecc_frames[0], ecc_frames[1], ecc_frames[2], ecc_frames[3]);
+    foreach (ecc_frames[kind]) begin
+      if (ecc_frames[kind] == 0) begin
+        fail($sformatf("no frame with ECC flags %0d", kind));
+      end
+    end
     if (errors == 0) begin
       $display("PASS");
       $finish;
