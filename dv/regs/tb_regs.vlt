@@ -6,6 +6,3 @@ lint_off -rule MULTIDRIVEN -file "*rtl/hv_ecc_regs.sv" -match "*count_q*"
 
 // Integer task arguments used as narrow indices
 lint_off -rule UNUSEDSIGNAL -file "*dv/regs/tb_regs.sv" -match "Bits of*"
-
-// DOUBLE of ECC_INJECT keeps its register name in the shared injection record
-lint_off -rule SYMRSVDWORD -file "*rtl/hv_pkg.sv" -match "*double*"
