@@ -29,7 +29,7 @@ layout.files := rtl/hv_fec_layout.f
 layout.top := hv_fec_top
 options_off.files := rtl/hv_fec.f
 options_off.top := hv_fec_top
-options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0
+options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0 ECC_EN=0
 SHIPPED_BUILDS := full layout options_off
 $(foreach build,$(SHIPPED_BUILDS),$(eval $(build).checks := $(TOP_CHECK_LIST)))
 
@@ -97,7 +97,10 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 # own data file, so that the coverage report needs no build of its own.
 COVERAGE_DIR := $(BUILD)/coverage
 VERILATOR_COVERAGE := --coverage-line --coverage-user
-VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE)
+# The design's waivers go into every model as well, because a model warns about a C++ keyword in
+# the shared package (the DOUBLE field of the injection record) whatever its other flags.
+VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE) \
+  $(LINT_WAIVERS)
 
 # $(call verilator_binary,SOURCES,TOP,DIRECTORY): assertions on, registers and memories start random.
 # The C++ build runs under this make, so that it shares the job slots.
