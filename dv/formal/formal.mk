@@ -1,5 +1,5 @@
-# Formal proofs of the primitives, the register file, the egress, the descriptor queues, the stage's
-# record queue and the decoder front end, and the checks of their SVA twins
+# Formal proofs of the primitives, the SECDED code, the register file, the egress, the descriptor
+# queues, the stage's record queue and the decoder front end, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -10,8 +10,9 @@ FORMAL_EGRESS := egress_credit egress_credit_hard egress_lead egress_order egres
   egress_frame_ends egress_frame_ends_hard egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_SCHED := sched_order sched_slots sched_advance
+FORMAL_SECDED := secded_16 secded_32 secded_48 secded_57 secded_37
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps
+  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps $(FORMAL_SECDED)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -21,6 +22,7 @@ $(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_recor
 ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
 $(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.sby))
 desc_queue_stamps.sby := dv/formal/hv_desc_queue.sby
+$(foreach proof,$(FORMAL_SECDED),$(eval $(proof).sby := dv/formal/hv_secded.sby))
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
