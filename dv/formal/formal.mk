@@ -78,8 +78,10 @@ FORMAL_DESC_QUEUE_TWINS := rtl/check/hv_desc_queue_formal_checker.sv \
   rtl/check/hv_desc_queue_formal_binds.sv
 FORMAL_SCHED_TWINS := rtl/check/hv_frame_sched_formal_checker.sv \
   rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS) $(FORMAL_DESC_QUEUE_TWINS)
+# The SECDED twin is instantiated in its own testbench, which draws the data and the flips
+FORMAL_SECDED_TWINS := rtl/check/hv_secded_formal_checker.sv
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
-  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS)
+  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS) $(FORMAL_SECDED_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
 # stay out of these builds
 FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
@@ -108,6 +110,9 @@ FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
 FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
 FORMAL_SCHED_SOURCES := $(SCHED_SOURCES) $(FORMAL_SCHED_TWINS)
+FORMAL_SECDED_SOURCES := dv/formal/tb_secded.vlt rtl/prim/hv_prim_pkg.sv \
+  rtl/prim/hv_secded_encode.sv rtl/prim/hv_secded_decode.sv dv/prim/tb_prim_pkg.sv \
+  $(FORMAL_SECDED_TWINS) dv/formal/tb_secded_lane.sv dv/formal/tb_secded.sv
 # The stage testbench with the record queue twin, built by blocks like its own test
 FORMAL_STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(FORMAL_QUEUE_TWINS) \
   -f dv/stage/tb_stage.f
@@ -127,6 +132,9 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	$(VERILATOR) --lint-only -Wall --quiet --top-module hv_skid_buf $(LINT_WAIVERS) \
 	  $(FORMAL_CHECKS)
 	$(SLANG) $(SLANG_FLAGS) --top hv_skid_buf $(FORMAL_CHECKS)
+	$(VERILATOR) --lint-only -Wall --quiet --timing --top-module tb_secded $(LINT_WAIVERS) \
+	  $(FORMAL_SECDED_SOURCES)
+	$(SLANG) $(SLANG_FLAGS) --top tb_secded $(filter-out %.vlt,$(FORMAL_SECDED_SOURCES))
 	for define in "" +define+HV_LAYOUT; do \
 	  for soft in 1 0; do \
 	    $(VERILATOR) --lint-only -Wall --quiet $$define -GSOFT_EN=$$soft --top-module back_lint_top \
@@ -159,6 +167,7 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	  > $(FORMAL_SVA_DIR)/sched-slang.log 2>&1 || true
 	! grep -A2 -E '_formal_[a-z]+\.sv:[0-9]+' $(FORMAL_SVA_DIR)/sched-slang.log
 	$(call formal_sva_run,prim,$(FORMAL_PRIM_SOURCES),tb_prim_fifo,,,)
+	$(call formal_sva_run,secded,$(FORMAL_SECDED_SOURCES),tb_secded,,,)
 	$(call formal_sva_run,regs,$(FORMAL_REGS_SOURCES),tb_regs,,,)
 	@printf '%s\n' $(BACK_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-full.txt
 	@printf '%s\n' $(BACK_PROFILES_LAYOUT) > $(FORMAL_SVA_DIR)/profiles-layout.txt
