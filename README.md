@@ -127,7 +127,7 @@ slow corner and 3.125 ns.
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +546.9 ps in `hv_regs`, least hold +9.9 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; every unit but `hv_llr_ingress` laid out again with irregular profiles (`hv_stage` WC setup +1,201.5 ps, `hv_encoder` +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr`, `make pnr-hv_cn_array equiv-hv_cn_array` |
-| formal proofs | 23 of 23 pass (20 unbounded, 2 bounded, 1 cover run) | `make formal` |
+| formal proofs | 28 of 28 pass (25 unbounded, 2 bounded, 1 cover run) | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them | `make gate-xstart-netlist` |
 | mutants, 46 one-line faults | 45 killed, 1 waived as equivalent, none surviving | `make mutants` |
