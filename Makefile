@@ -97,10 +97,7 @@ $(addprefix elab-,$(ALL_BUILDS)): elab-%:
 # own data file, so that the coverage report needs no build of its own.
 COVERAGE_DIR := $(BUILD)/coverage
 VERILATOR_COVERAGE := --coverage-line --coverage-user
-# The design's waivers go into every model as well, because a model warns about a C++ keyword in
-# the shared package (the DOUBLE field of the injection record) whatever its other flags.
-VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE) \
-  $(LINT_WAIVERS)
+VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE)
 
 # $(call verilator_binary,SOURCES,TOP,DIRECTORY): assertions on, registers and memories start random.
 # The C++ build runs under this make, so that it shares the job slots.

@@ -127,7 +127,7 @@ module hv_ecc_regs
   always_comb begin
     current = '0;
     current.arm = armed_q;
-    current.double_flip = inject_q.double;
+    current.double_flip = inject_q.double_flip;
     current.memory = 2'(inject_q.memory);
     current.stage = inject_q.stage;
     current.bank = inject_q.bank;
@@ -166,7 +166,7 @@ module hv_ecc_regs
         inject_q.bank <= written.bank;
         inject_q.first_bit <= written.first_bit;
         inject_q.second_bit <= written.second_bit;
-        inject_q.double <= written.double_flip;
+        inject_q.double_flip <= written.double_flip;
         armed_q <= written.arm;
       end else if (ecc.inject_applied) begin
         armed_q <= 1'b0;

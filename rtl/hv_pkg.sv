@@ -223,7 +223,7 @@ package hv_pkg;
     logic [ECC_BANK_W-1:0] bank;
     logic [ECC_BIT_W-1:0] first_bit;
     logic [ECC_BIT_W-1:0] second_bit;
-    logic double;
+    logic double_flip;
   } ecc_inject_t;
 
   // One stage's counted reads in one advance, a pulse of one cycle. The place is that of the

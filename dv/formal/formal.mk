@@ -111,7 +111,7 @@ FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
 FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
 FORMAL_SCHED_SOURCES := $(SCHED_SOURCES) $(FORMAL_SCHED_TWINS)
-FORMAL_SECDED_SOURCES := dv/formal/tb_secded.vlt rtl/prim/hv_prim_pkg.sv \
+FORMAL_SECDED_SOURCES := rtl/prim/hv_prim_pkg.sv \
   rtl/prim/hv_secded_encode.sv rtl/prim/hv_secded_decode.sv dv/prim/tb_prim_pkg.sv \
   $(FORMAL_SECDED_TWINS) dv/formal/tb_secded_lane.sv dv/formal/tb_secded.sv
 # The stage testbench with the record queue twin, built by blocks like its own test

@@ -1390,7 +1390,7 @@ module tb_regs;
     fields.bank = value[15:8];
     fields.first_bit = value[21:16];
     fields.second_bit = value[29:24];
-    fields.double = value[1];
+    fields.double_flip = value[1];
     return fields;
   endfunction
 

@@ -10,5 +10,3 @@ lint_off -rule UNUSEDPARAM -file "*/hv_pkg.sv" -match "*ENCODER_LATENCY*"
 // The decoder advance is kept in the top level as an observation point for the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/hv_fec_top.sv" -match "*advance*"
 
-// DOUBLE of ECC_INJECT keeps its register name in the shared injection record
-lint_off -rule SYMRSVDWORD -file "*/hv_pkg.sv" -match "*double*"

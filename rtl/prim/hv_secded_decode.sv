@@ -44,10 +44,15 @@ module hv_secded_decode
     end
   end
 
-  assign odd   = ^codeword;
+  assign odd = ^codeword;
 
-  // Positions above the last data bit exist only as check bits
-  assign known = syndrome <= LAST_POSITION || (syndrome & (syndrome - 1'b1)) == '0;
+  // Positions above the last data bit exist only as check bits. With every position taken by a
+  // data or check bit the comparison would be constant, which lint refuses.
+  if (LAST_POSITION == '1) begin : g_every_position
+    assign known = 1'b1;
+  end else begin : g_some_positions
+    assign known = syndrome <= LAST_POSITION || (syndrome & (syndrome - 1'b1)) == '0;
+  end
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
