@@ -11,6 +11,8 @@ module hv_ram_1r1w
     parameter int unsigned WIDTH = 8,
     // Lets the bound checker accept a read and a write of one address in one cycle
     parameter bit SAME_ADDRESS_OK = 1'b0,
+    // Width that the chosen macro must have, for callers that lay codewords on its columns; 0 for any
+    parameter int unsigned MACRO_COLUMN_W = 0,
     localparam int unsigned ADDRESS_WIDTH = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic                     clk,
@@ -77,6 +79,17 @@ module hv_ram_1r1w
     localparam int unsigned SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned PADDED_WIDTH = SLICES * MACRO_WIDTH;
     localparam int unsigned INDEX_WIDTH = ROW_WIDTH + BANK_WIDTH;
+
+    if (MACRO_COLUMN_W != 0 && (MACRO_WIDTH != MACRO_COLUMN_W || WIDTH % MACRO_COLUMN_W != 0))
+    begin : g_column_check
+      $error(
+          "hv_ram_1r1w: %0d x %0d bits takes macros %0d bits wide, not %0d",
+          DEPTH,
+          WIDTH,
+          MACRO_WIDTH,
+          MACRO_COLUMN_W
+      );
+    end
 
     // Address split
     logic [ INDEX_WIDTH-1:0] write_index;
