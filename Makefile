@@ -42,8 +42,10 @@ prim_fifo_wide.params := DEPTH=50 WIDTH=100
 prim_ram.top := hv_ram_1r1w
 prim_ram_window.top := hv_ram_1r1w
 prim_ram_window.params := DEPTH=19 WIDTH=768
+prim_ram_secded.top := hv_ram_1r1w_secded
+prim_ram_secded.params := DEPTH=19 DATA_W=48
 prim_skid.top := hv_skid_buf
-PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window prim_skid
+PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window prim_ram_secded prim_skid
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 

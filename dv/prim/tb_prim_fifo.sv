@@ -12,9 +12,9 @@ module tb_prim_fifo;
   end
 
   // Lanes: FIFO in flops, FIFO in RAM tiled in depth, FIFO in RAM tiled in width, skid buffer,
-  // RAM in flops, RAM tiled both ways
-  int unsigned errors[6];
-  int unsigned transfers[6];
+  // RAM in flops, RAM tiled both ways, and codeword RAMs of the narrowest and widest window banks
+  int unsigned errors[8];
+  int unsigned transfers[8];
   bit saw_full[3];
 
   tb_fifo_lane #(
@@ -77,6 +77,26 @@ module tb_prim_fifo;
       .rst_n    (rst_n),
       .errors   (errors[5]),
       .transfers(transfers[5])
+  );
+
+  tb_ram_secded_lane #(
+      .DEPTH (19),
+      .DATA_W(16)
+  ) narrow_secded_lane (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .errors   (errors[6]),
+      .transfers(transfers[6])
+  );
+
+  tb_ram_secded_lane #(
+      .DEPTH (19),
+      .DATA_W(48)
+  ) wide_secded_lane (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .errors   (errors[7]),
+      .transfers(transfers[7])
   );
 
   // Reset at the start and once in mid-traffic

@@ -12,6 +12,32 @@ bind hv_ram_1r1w hv_ram_1r1w_checker #(
     .read_address (read_address)
 );
 
+bind hv_ram_1r1w_secded hv_ram_1r1w_checker #(
+    .DEPTH(DEPTH)
+) ram_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address)
+);
+
+bind hv_ram_1r1w_secded hv_ram_1r1w_secded_checker #(
+    .DEPTH (DEPTH),
+    .CODE_W(CODE_W)
+) secded_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .write_enable      (write_enable),
+    .write_address     (write_address),
+    .write_flip        (write_flip),
+    .read_enable       (read_enable),
+    .read_address      (read_address),
+    .read_corrected    (read_corrected),
+    .read_uncorrectable(read_uncorrectable)
+);
+
 bind hv_fifo hv_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
