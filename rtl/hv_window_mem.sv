@@ -5,11 +5,15 @@
 // column. Per advance the nonzero taps of the check slot and the exit read their banks, and
 // WRITEBACK_DELAY advances later the same banks are written at the same words: the tap
 // write-backs, and the entering slot in the exit's word, updated by its delay-0 tap or unchanged.
-// The banking rule keeps every bank to one read and one write per advance.
+// The banking rule keeps every bank to one read and one write per advance. With ECC every bank
+// word is a SECDED codeword, corrected on its way into the read register.
 module hv_window_mem
   import hv_pkg::*;
   import hv_stage_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1,
+    localparam int unsigned FLIP_W = 2 ** ECC_BIT_W
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
@@ -30,12 +34,31 @@ module hv_window_mem
 
     // Taps of the check slot in step STEP_WRITE_TAPS
     input logic write_slot_valid,
+    input logic write_slot_frame,
     input ksel_e write_ksel,
     input delay_t [ROWS-1:0][MAX_COLUMNS-1:0] write_delay,
     input logic [ROWS-1:0][MAX_COLUMNS-1:0] write_in_frame,
 
     // Updated tap data in natural order, step STEP_WRITE_TAPS + 1
-    input posterior_slot_t [ROWS-1:0] write_posterior
+    input posterior_slot_t [ROWS-1:0] write_posterior,
+
+    // What the reads found, step STEP_READ: the taps, and the exit when it counts
+    input  logic       exit_live,
+    output ecc_flags_t tap_flags,
+    output ecc_flags_t exit_flags,
+
+    // Counted reads of an advance, two cycles after it, with the first uncorrectable bank word
+    output logic report_corrected,
+    output logic report_uncorrectable,
+    output logic [ECC_BANK_W-1:0] report_bank,
+    output word_t report_word,
+
+    // Armed injection, taken by the first write of its bank that holds a frame slot
+    input logic inject_pending,
+    input logic [ECC_BANK_W-1:0] inject_bank,
+    input logic [FLIP_W-1:0] inject_flip,
+    output logic inject_taken,
+    output logic inject_written
 );
 
   localparam int unsigned ENTRY_STEPS = STEP_WRITE - 2;
@@ -211,6 +234,11 @@ module hv_window_mem
     end
   end
 
+  // Read flags of every bank, numbered 4 * part + residue
+  logic [ECC_WINDOW_BANKS-1:0] bank_corrected;
+  logic [ECC_WINDOW_BANKS-1:0] bank_uncorrectable;
+  logic [ECC_WINDOW_BANKS-1:0] bank_flip;
+
   // Banks, write data and read data, part by part
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     localparam int unsigned First = part_first(part);
@@ -220,32 +248,84 @@ module hv_window_mem
     logic [PartW-1:0] read_data[RESIDUES];
 
     for (genvar residue = 0; residue < RESIDUES; residue++) begin : g_residue
-      logic [PartW-1:0] write_data_q;
+      localparam int unsigned Bank = RESIDUES * part + residue;
 
-      always_ff @(posedge clk) begin
-        if (advance) begin
+      if (ECC_EN) begin : g_codeword
+        localparam int unsigned CodeW = PartW + hv_prim_pkg::secded_check_bits(PartW);
+
+        logic [PartW-1:0] write_source;
+        logic [CodeW-1:0] source_code;
+        logic [CodeW-1:0] write_code_q;
+
+        always_comb begin
           case (write_select_source_q[residue][part])
-            SOURCE_ROW0: write_data_q <= write_posterior[0][First+:Lanes];
-            SOURCE_ROW1: write_data_q <= write_posterior[1][First+:Lanes];
-            SOURCE_ROW2: write_data_q <= write_posterior[2][First+:Lanes];
-            default: write_data_q <= entry_pipe[ENTRY_STEPS][First+:Lanes];
+            SOURCE_ROW0: write_source = write_posterior[0][First+:Lanes];
+            SOURCE_ROW1: write_source = write_posterior[1][First+:Lanes];
+            SOURCE_ROW2: write_source = write_posterior[2][First+:Lanes];
+            default: write_source = entry_pipe[ENTRY_STEPS][First+:Lanes];
           endcase
         end
-      end
 
-      hv_ram_1r1w #(
-          .DEPTH(WINDOW_WORDS),
-          .WIDTH(PartW)
-      ) bank_ram (
-          .clk(clk),
-          .rst_n(rst_n),
-          .write_enable(advance && write_enable_q[residue][part]),
-          .write_address(write_word_q[residue][part]),
-          .write_data(write_data_q),
-          .read_enable(advance && read_enable_q[residue][part]),
-          .read_address(read_word_q[residue][part]),
-          .read_data(read_data[residue])
-      );
+        hv_secded_encode #(
+            .DATA_W(PartW)
+        ) encode (
+            .data(write_source),
+            .codeword(source_code)
+        );
+
+        always_ff @(posedge clk) begin
+          if (advance) begin
+            write_code_q <= source_code;
+          end
+        end
+
+        hv_ram_1r1w_secded #(
+            .DEPTH (WINDOW_WORDS),
+            .DATA_W(PartW)
+        ) bank_ram (
+            .clk(clk),
+            .rst_n(rst_n),
+            .write_enable(advance && write_enable_q[residue][part]),
+            .write_address(write_word_q[residue][part]),
+            .write_codeword(write_code_q),
+            .write_flip(bank_flip[Bank] ? inject_flip[CodeW-1:0] : '0),
+            .read_enable(advance && read_enable_q[residue][part]),
+            .read_address(read_word_q[residue][part]),
+            .read_data(read_data[residue]),
+            .read_corrected(bank_corrected[Bank]),
+            .read_uncorrectable(bank_uncorrectable[Bank])
+        );
+      end else begin : g_word
+        logic [PartW-1:0] write_data_q;
+
+        always_ff @(posedge clk) begin
+          if (advance) begin
+            case (write_select_source_q[residue][part])
+              SOURCE_ROW0: write_data_q <= write_posterior[0][First+:Lanes];
+              SOURCE_ROW1: write_data_q <= write_posterior[1][First+:Lanes];
+              SOURCE_ROW2: write_data_q <= write_posterior[2][First+:Lanes];
+              default: write_data_q <= entry_pipe[ENTRY_STEPS][First+:Lanes];
+            endcase
+          end
+        end
+
+        hv_ram_1r1w #(
+            .DEPTH(WINDOW_WORDS),
+            .WIDTH(PartW)
+        ) bank_ram (
+            .clk(clk),
+            .rst_n(rst_n),
+            .write_enable(advance && write_enable_q[residue][part]),
+            .write_address(write_word_q[residue][part]),
+            .write_data(write_data_q),
+            .read_enable(advance && read_enable_q[residue][part]),
+            .read_address(read_word_q[residue][part]),
+            .read_data(read_data[residue])
+        );
+
+        assign bank_corrected[Bank] = 1'b0;
+        assign bank_uncorrectable[Bank] = 1'b0;
+      end
     end
 
     // Tap and exit data
@@ -255,6 +335,171 @@ module hv_window_mem
     end
 
     assign exit_posterior[First+:Lanes] = read_data[exit_residue_q[STEP_READ]];
+  end
+
+  // Counted reads of each bank in the report cycle, the one after an advance, for the event and
+  // the cover points
+  logic [ECC_WINDOW_BANKS-1:0] counted_corrected;
+  logic [ECC_WINDOW_BANKS-1:0] counted_uncorrectable;
+
+  if (ECC_EN) begin : g_ecc
+    logic report;
+    logic tap_claim_q[1:STEP_READ][RESIDUES][PARTS];
+    word_t read_word_step_q[RESIDUES][PARTS];
+    logic [ECC_WINDOW_BANKS-1:0] tap_read;
+    logic [ECC_WINDOW_BANKS-1:0] exit_read;
+
+    // Tap claims and words of the reads until their data is in the read registers
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        report <= 1'b0;
+        tap_claim_q <= '{default: '0};
+      end else begin
+        report <= advance;
+        if (advance) begin
+          for (int residue = 0; residue < RESIDUES; residue++) begin
+            for (int part = 0; part < PARTS; part++) begin
+              tap_claim_q[1][residue][part] <= |read_bank_row[residue][part];
+            end
+          end
+          for (int step = 2; step <= STEP_READ; step++) begin
+            tap_claim_q[step] <= tap_claim_q[step-1];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        read_word_step_q <= read_word_q;
+      end
+    end
+
+    always_comb begin
+      for (int residue = 0; residue < RESIDUES; residue++) begin
+        for (int part = 0; part < PARTS; part++) begin
+          tap_read[RESIDUES*part+residue] = tap_claim_q[STEP_READ][residue][part];
+          exit_read[RESIDUES*part+residue] = exit_live &&
+              exit_residue_q[STEP_READ] == RESIDUE_W'(residue);
+        end
+      end
+    end
+
+    // Slot flags
+    assign tap_flags.corrected = |(bank_corrected & tap_read);
+    assign tap_flags.uncorrectable = |(bank_uncorrectable & tap_read);
+    assign exit_flags.corrected = |(bank_corrected & exit_read);
+    assign exit_flags.uncorrectable = |(bank_uncorrectable & exit_read);
+
+    assign counted_corrected = report ? bank_corrected & (tap_read | exit_read) : '0;
+    assign counted_uncorrectable = report ? bank_uncorrectable & (tap_read | exit_read) : '0;
+
+    // First uncorrectable residue of each part, then the first part
+    logic report_corrected_q;
+    logic report_uncorrectable_q;
+    logic [PARTS-1:0] part_uncorrectable_q;
+    residue_t part_residue_q[PARTS];
+    word_t part_word_q[PARTS];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        report_corrected_q <= 1'b0;
+        report_uncorrectable_q <= 1'b0;
+        part_uncorrectable_q <= '0;
+        part_residue_q <= '{default: '0};
+        part_word_q <= '{default: '0};
+      end else begin
+        report_corrected_q <= |counted_corrected;
+        report_uncorrectable_q <= |counted_uncorrectable;
+        for (int part = 0; part < PARTS; part++) begin
+          part_uncorrectable_q[part] <= |counted_uncorrectable[RESIDUES*part+:RESIDUES];
+          part_residue_q[part] <= '0;
+          part_word_q[part] <= '0;
+          for (int residue = RESIDUES - 1; residue >= 0; residue--) begin
+            if (counted_uncorrectable[RESIDUES*part+residue]) begin
+              part_residue_q[part] <= RESIDUE_W'(residue);
+              part_word_q[part] <= read_word_step_q[residue][part];
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      report_bank = '0;
+      report_word = '0;
+      for (int part = PARTS - 1; part >= 0; part--) begin
+        if (part_uncorrectable_q[part]) begin
+          report_bank = ECC_BANK_W'(RESIDUES * part) | ECC_BANK_W'(part_residue_q[part]);
+          report_word = part_word_q[part];
+        end
+      end
+    end
+
+    assign report_corrected = report_corrected_q;
+    assign report_uncorrectable = report_uncorrectable_q;
+
+    // Injection: the bank is chosen in the select step and written two advances later
+    logic [ECC_WINDOW_BANKS-1:0] frame_write;
+    logic [ECC_WINDOW_BANKS-1:0] chosen;
+    logic inject_select_q;
+    logic inject_write_q;
+
+    always_comb begin
+      for (int residue = 0; residue < RESIDUES; residue++) begin
+        for (int part = 0; part < PARTS; part++) begin
+          frame_write[RESIDUES*part+residue] = |write_bank_row[residue][part] ||
+              (write_bank_slot[residue][part] && write_slot_frame);
+          chosen[RESIDUES*part+residue] = inject_bank == ECC_BANK_W'(RESIDUES * part + residue);
+        end
+      end
+    end
+
+    assign inject_taken = advance && inject_pending && |(frame_write & chosen);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        inject_select_q <= 1'b0;
+        inject_write_q  <= 1'b0;
+      end else if (advance) begin
+        inject_select_q <= inject_taken;
+        inject_write_q  <= inject_select_q;
+      end
+    end
+
+    assign bank_flip = inject_write_q ? chosen : '0;
+
+    // The widest bank takes fewer bits than an injection can name
+    logic unused_flip;
+
+    assign unused_flip = ^inject_flip;
+    assign inject_written = advance && inject_write_q;
+  end else begin : g_plain
+    logic unused_ecc;
+
+    assign unused_ecc = ^{
+            exit_live,
+            write_slot_frame,
+            inject_pending,
+            inject_bank,
+            inject_flip,
+            bank_corrected,
+            bank_uncorrectable,
+            bank_flip,
+            counted_corrected,
+            counted_uncorrectable
+        };
+    assign tap_flags = '0;
+    assign exit_flags = '0;
+    assign counted_corrected = '0;
+    assign counted_uncorrectable = '0;
+    assign report_corrected = 1'b0;
+    assign report_uncorrectable = 1'b0;
+    assign report_bank = '0;
+    assign report_word = '0;
+    assign bank_flip = '0;
+    assign inject_taken = 1'b0;
+    assign inject_written = 1'b0;
   end
 
 endmodule

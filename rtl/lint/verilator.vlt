@@ -9,3 +9,9 @@ lint_off -rule UNUSEDPARAM -file "*/hv_pkg.sv" -match "*ENCODER_LATENCY*"
 
 // The decoder advance is kept in the top level as an observation point for the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/hv_fec_top.sv" -match "*advance*"
+
+// A record codeword has 57 data bits, so its last Hamming position is the largest the syndrome holds
+lint_off -rule CMPCONST -file "*/prim/hv_secded_decode.sv" -match "*limited range*"
+
+// The injection field named by the register map, a keyword only in the generated C++
+lint_off -rule SYMRSVDWORD -file "*/hv_pkg.sv" -match "*double*"
