@@ -3,6 +3,7 @@ rtl/check/hv_cn_array_checker.sv
 rtl/check/hv_window_mem_checker.sv
 rtl/check/hv_record_queue_checker.sv
 rtl/check/hv_stage_checker.sv
+rtl/check/hv_stage_ecc_checker.sv
 rtl/check/hv_stage_binds.sv
 rtl/check/hv_regs_checker.sv
 rtl/check/hv_regs_binds.sv

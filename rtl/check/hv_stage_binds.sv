@@ -11,7 +11,8 @@ bind hv_window_mem hv_window_mem_checker window_checker (
     .read_enable_q(read_enable_q),
     .read_word_q(read_word_q),
     .write_enable_q(write_enable_q),
-    .write_word_q(write_word_q)
+    .write_word_q(write_word_q),
+    .bank_flip(bank_flip)
 );
 
 bind hv_stage hv_stage_checker stage_checker (
@@ -28,6 +29,19 @@ bind hv_stage hv_stage_checker stage_checker (
     .out_check(out_check),
     .out_record_valid(out_record_valid),
     .out_record(out_record)
+);
+
+bind hv_stage hv_stage_ecc_checker #(
+    .ECC_EN(ECC_EN)
+) ecc_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .advance(advance),
+    .exit_live(step_q[STEP_READ].live),
+    .out_ecc(out_ecc),
+    .inject_arm(inject_arm),
+    .inject_applied(inject_applied),
+    .ecc_event(ecc_event)
 );
 
 bind hv_record_queue hv_record_queue_checker record_queue_checker (

@@ -17,7 +17,10 @@ module hv_window_mem_checker
     input logic read_enable_q[RESIDUES][PARTS],
     input word_t read_word_q[RESIDUES][PARTS],
     input logic write_enable_q[RESIDUES][PARTS],
-    input word_t write_word_q[RESIDUES][PARTS]
+    input word_t write_word_q[RESIDUES][PARTS],
+
+    // Injected flips of the next write
+    input logic [ECC_WINDOW_BANKS-1:0] bank_flip
 );
 
   default clocking @(posedge clk);
@@ -96,5 +99,25 @@ module hv_window_mem_checker
         WRITEBACK_DELAY,
         write_unscheduled
     );
+
+  // An injection flips bits of one bank, and only in a write
+  logic [ECC_WINDOW_BANKS-1:0] flip_without_write;
+
+  always_comb begin
+    for (int residue = 0; residue < RESIDUES; residue++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        flip_without_write[RESIDUES*part+residue] = bank_flip[RESIDUES*part+residue] &&
+            !write_enable_q[residue][part];
+      end
+    end
+  end
+
+  one_flipped_bank :
+  assert property ($onehot0(bank_flip))
+  else $error("injection into several window banks: %h", bank_flip);
+
+  flip_with_write :
+  assert property (flip_without_write == '0)
+  else $error("injection into window banks that do not write: %h", flip_without_write);
 
 endmodule
