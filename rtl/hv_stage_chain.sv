@@ -18,7 +18,13 @@ module hv_stage_chain
   assign link[0].record_valid = chain_in.record_valid;
   assign link[0].record = chain_in.record;
 
+  // Temporary ECC wiring: no injection, and the reports go nowhere
+  assign link[0].ecc = '0;
+
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic unused_applied;
+    ecc_event_t unused_event;
+
     hv_stage stage_inst (
         .clk(clk),
         .rst_n(rst_n),
@@ -32,7 +38,14 @@ module hv_stage_chain
         .out_posterior(link[stage+1].posterior),
         .out_check(link[stage+1].check),
         .out_record_valid(link[stage+1].record_valid),
-        .out_record(link[stage+1].record)
+        .out_record(link[stage+1].record),
+        .in_ecc(link[stage].ecc),
+        .out_ecc(link[stage+1].ecc),
+        .record_has_reader(stage != STAGES - 1),
+        .inject_arm(1'b0),
+        .inject('0),
+        .inject_applied(unused_applied),
+        .ecc_event(unused_event)
     );
   end
 
@@ -42,5 +55,6 @@ module hv_stage_chain
   assign chain_out.check = link[STAGES].check;
   assign chain_out.record_valid = link[STAGES].record_valid;
   assign chain_out.record = link[STAGES].record;
+  assign chain_out.ecc = link[STAGES].ecc;
 
 endmodule
