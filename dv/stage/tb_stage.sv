@@ -1,6 +1,7 @@
 // Testbench of one decoder stage and of the stage chain against the reference model
 module tb_stage;
   import hv_pkg::*;
+  import hv_stage_pkg::*;
 
   localparam int unsigned POST_BITS = $bits(posterior_slot_t);
   localparam int unsigned CHECK_BITS = $bits(check_record_t);
@@ -55,6 +56,7 @@ module tb_stage;
     input bit [CHECK_BITS-1:0] check
   );
   import "DPI-C" function int tb_frame_finish(input int frame);
+  import "DPI-C" function void tb_frame_excuse(input int frame);
   import "DPI-C" function int tb_profile_memory(input int profile);
 
   typedef enum logic [1:0] {
@@ -63,7 +65,7 @@ module tb_stage;
     SLOT_MARKER
   } slot_kind_e;
 
-  // One interval of the schedule
+  // One interval of the schedule, and the injection to arm once it is presented
   typedef struct {
     slot_kind_e kind;
     int frame;
@@ -71,7 +73,33 @@ module tb_stage;
     slot_tag_t tag;
     frame_record_t record;
     int advance_percent;
+    int arm;
   } plan_t;
+
+  // An injection, the frame that owns the flipped word and what the stage must report
+  typedef struct {
+    ecc_memory_e memory;
+    int bank;
+    int first_bit;
+    int second_bit;
+    bit double_flip;
+    bit stalled;
+    bit last_slot;
+    int owner_frame;
+    int owner_slot;
+    int flagged_slot;
+    ecc_flags_t flags;
+    bit fatal;
+    int place_bank;
+    int place_address;
+    bit data_changed;
+    int applied;
+    int corrected;
+    int uncorrectable;
+    int fatals;
+    bit captured;
+    ecc_event_t capture;
+  } injection_t;
 
   logic clk;
   logic rst_n;
@@ -83,6 +111,17 @@ module tb_stage;
   hv_slot_if stage_out ();
   hv_slot_if chain_in ();
   hv_slot_if chain_out ();
+
+  hv_slot_if plain_out ();
+
+  // ECC ports of the stage under test and of the same stage built without ECC
+  logic record_has_reader;
+  logic inject_arm;
+  ecc_inject_t inject;
+  logic stage_applied;
+  ecc_event_t stage_event;
+  logic plain_applied;
+  ecc_event_t plain_event;
 
   hv_stage dut (
       .clk(clk),
@@ -97,7 +136,39 @@ module tb_stage;
       .out_posterior(stage_out.posterior),
       .out_check(stage_out.check),
       .out_record_valid(stage_out.record_valid),
-      .out_record(stage_out.record)
+      .out_record(stage_out.record),
+      .in_ecc(stage_in.ecc),
+      .out_ecc(stage_out.ecc),
+      .record_has_reader(record_has_reader),
+      .inject_arm(inject_arm),
+      .inject(inject),
+      .inject_applied(stage_applied),
+      .ecc_event(stage_event)
+  );
+
+  hv_stage #(
+      .ECC_EN(1'b0)
+  ) plain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance_next(flow.advance_next),
+      .in_tag(stage_in.tag),
+      .in_posterior(stage_in.posterior),
+      .in_check(stage_in.check),
+      .in_record_valid(stage_in.record_valid),
+      .in_record(stage_in.record),
+      .out_tag(plain_out.tag),
+      .out_posterior(plain_out.posterior),
+      .out_check(plain_out.check),
+      .out_record_valid(plain_out.record_valid),
+      .out_record(plain_out.record),
+      .in_ecc(stage_in.ecc),
+      .out_ecc(plain_out.ecc),
+      .record_has_reader(record_has_reader),
+      .inject_arm(inject_arm),
+      .inject(inject),
+      .inject_applied(plain_applied),
+      .ecc_event(plain_event)
   );
 
   hv_stage_chain chain (
@@ -234,6 +305,8 @@ module tb_stage;
 
   // Schedule
   plan_t plan[$];
+  int last_frame;
+  int last_frame_start;
   int frames_made;
   int frames_per_k[4];
   int irregular_frames;
@@ -248,6 +321,7 @@ module tb_stage;
       entry.tag.index = SLOT_INDEX_W'(tb_random(1 << SLOT_INDEX_W));
       entry.record = '0;
       entry.advance_percent = advance_percent;
+      entry.arm = -1;
       plan.push_back(entry);
     end
   endtask
@@ -264,6 +338,7 @@ module tb_stage;
     entry.record.tag = TAG_W'(tb_random(1 << TAG_W));
     entry.record.length = FRAME_LEN_W'(tb_random(1 << FRAME_LEN_W));
     entry.advance_percent = advance_percent;
+    entry.arm = -1;
     plan.push_back(entry);
   endtask
 
@@ -301,6 +376,8 @@ module tb_stage;
     frames_made++;
     frames_per_k[profile_of[profile].ksel]++;
     if (profile_irregular(profile)) irregular_frames++;
+    last_frame = frame;
+    last_frame_start = plan.size();
 
     for (int slot = 0; slot < length; slot++) begin
       plan_t entry;
@@ -318,6 +395,7 @@ module tb_stage;
       end
       entry.record = slot == 0 ? record : '0;
       entry.advance_percent = advance_percent;
+      entry.arm = -1;
       plan.push_back(entry);
     end
   endtask
@@ -438,6 +516,293 @@ module tb_stage;
     add_empty(8, 50);
   endtask
 
+
+  // Window memory ECC runs: +ecc=single, double or silent. Each injection is armed in a gap before
+  // the frame that takes it, or just before the record of a frame's last slot, and the next one
+  // only after every read of the flipped word.
+  localparam int unsigned CONTROL_DATA_W = $bits(slot_tag_t) + 1 + TAG_W + $bits(ecc_flags_t);
+  localparam int unsigned ARM_GAP = 12;
+  localparam int unsigned EPISODE_SLOTS = WINDOW + 24;
+
+  string ecc_mode;
+  injection_t injections[$];
+  int owner_injection[int];
+  int arm_pending = -1;
+  int current_injection = -1;
+
+  function automatic int window_address(int index);
+    return (index + 1) % int'(WINDOW);
+  endfunction
+
+  function automatic int data_width(ecc_memory_e memory, int bank);
+    case (memory)
+      ECC_WINDOW: return int'(part_lanes(bank / RESIDUES) * POST_W);
+      ECC_RECORD: return int'(RECORD_DATA_W);
+      default: return int'(CONTROL_DATA_W);
+    endcase
+  endfunction
+
+  function automatic int stored_width(ecc_memory_e memory, int bank);
+    int data = data_width(memory, bank);
+    return data + int'(hv_prim_pkg::secded_check_bits(data));
+  endfunction
+
+  // A window bank whose words hold the given number of data bits, or -1
+  function automatic int window_bank(int width);
+    int banks[$];
+    for (int bank = 0; bank < int'(ECC_WINDOW_BANKS); bank++) begin
+      if (data_width(ECC_WINDOW, bank) == width) banks.push_back(bank);
+    end
+    return banks.size() == 0 ? -1 : banks[tb_random(banks.size())];
+  endfunction
+
+  function automatic injection_t new_injection(ecc_memory_e memory, int bank, int first_bit,
+                                               int second_bit, bit double_flip);
+    injection_t injection;
+    injection.memory = memory;
+    injection.bank = bank;
+    injection.first_bit = first_bit;
+    injection.second_bit = second_bit;
+    injection.double_flip = double_flip;
+    injection.stalled = 1'b0;
+    injection.last_slot = 1'b0;
+    injection.owner_frame = -1;
+    injection.owner_slot = 0;
+    injection.flagged_slot = -1;
+    injection.flags = '0;
+    injection.fatal = 1'b0;
+    injection.place_bank = 0;
+    injection.place_address = 0;
+    injection.data_changed = 1'b0;
+    injection.applied = 0;
+    injection.corrected = 0;
+    injection.uncorrectable = 0;
+    injection.fatals = 0;
+    injection.captured = 1'b0;
+    injection.capture = '0;
+    return injection;
+  endfunction
+
+  // One flipped bit anywhere in the stored word
+  function automatic injection_t one_flip(ecc_memory_e memory, int bank);
+    return new_injection(memory, bank, tb_random(stored_width(memory, bank)), 0, 1'b0);
+  endfunction
+
+  // Two flipped bits, both below or both at and above the data width
+  function automatic injection_t two_flips(ecc_memory_e memory, int bank, bit in_data);
+    int low = in_data ? 0 : data_width(memory, bank);
+    int count = in_data ? data_width(memory, bank) : stored_width(memory, bank) - low;
+    int first = tb_random(count);
+    int second = (first + 1 + tb_random(count - 1)) % count;
+    return new_injection(memory, bank, low + first, low + second, 1'b1);
+  endfunction
+
+  // The first tap of the frame that reads slot of column, or the exit
+  function automatic int first_reader(int profile, int length, int slot, int column);
+    int reader = slot;
+    int nearest = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      int delay = int'(profile_of[profile].delay[row][column]);
+      if (delay != 0 && slot + delay < length && (nearest == 0 || delay < nearest)) begin
+        nearest = delay;
+        reader  = slot + delay;
+      end
+    end
+    return reader;
+  endfunction
+
+  // Owner, place and report of an injection whose owning frame was just added
+  task automatic expect_injection(ref injection_t injection, input int profile, int length);
+    int width = stored_width(injection.memory, injection.bank);
+    int data = data_width(injection.memory, injection.bank);
+    int flips = 0;
+    bit in_data = 1'b0;
+    bit counted = injection.memory != ECC_RECORD || record_has_reader;
+    int arm_index;
+
+    if (injection.first_bit < width) begin
+      flips++;
+      in_data |= injection.first_bit < data;
+    end
+    if (injection.double_flip && injection.second_bit != injection.first_bit &&
+        injection.second_bit < width) begin
+      flips++;
+      in_data |= injection.second_bit < data;
+    end
+
+    injection.owner_frame = last_frame;
+    if (injection.memory == ECC_WINDOW) begin
+      int residue = injection.bank % RESIDUES;
+      int column = int'(part_column(injection.bank / RESIDUES, profile_of[profile].ksel));
+      injection.owner_slot = 0;
+      while (window_address(
+          last_frame_start + injection.owner_slot
+      ) % RESIDUES != residue) begin
+        injection.owner_slot++;
+      end
+      injection.flagged_slot  = first_reader(profile, length, injection.owner_slot, column);
+      injection.place_address = window_address(last_frame_start + injection.owner_slot) / RESIDUES;
+    end else begin
+      injection.owner_slot = injection.last_slot ? length - 1 : 0;
+      injection.flagged_slot = injection.owner_slot;
+      injection.place_address = window_address(last_frame_start + injection.owner_slot);
+    end
+    injection.place_bank = injection.memory == ECC_CONTROL ? 0 : injection.bank;
+    if (!counted || flips == 0) injection.flagged_slot = -1;
+    injection.flags.corrected = counted && flips == 1;
+    injection.flags.uncorrectable = counted && flips == 2;
+    injection.fatal = injection.flags.uncorrectable && injection.memory == ECC_CONTROL;
+    injection.data_changed = flips == 2 && in_data;
+    if (injection.memory == ECC_CONTROL && injection.data_changed) begin
+      $display("a control injection may not change the slot's fields in this test");
+      errors++;
+    end
+    if (injection.data_changed) tb_frame_excuse(last_frame);
+    // A frame's last record is taken when armed in the advance that checks the slot before it
+    arm_index = injection.last_slot ? last_frame_start + length - 1 + 6 : last_frame_start - 1;
+    plan[arm_index].arm = injections.size();
+    owner_injection[last_frame] = injections.size();
+    injections.push_back(injection);
+  endtask
+
+  // Random frames and gaps up to the given plan size
+  task automatic add_filler(int size);
+    while (plan.size() < size) begin
+      int profile = pick(profile_list);
+      int length = MIN_FRAME + tb_random(60);
+      add_frame(profile, length, random_shorten(profile, length), 0, 80);
+      add_gap(3, 80);
+    end
+  endtask
+
+  // An injection taken by a frame of the given profile and length, or by any profile
+  task automatic add_injection(injection_t injection, int profile = -1, int length = 0);
+    int start;
+    if (profile < 0) profile = pick(profile_list);
+    if (length == 0) length = MIN_FRAME + tb_random(60);
+    if (!injection.last_slot) add_empty(ARM_GAP, 80);
+    start = plan.size();
+    add_frame(profile, length, random_shorten(profile, length), 0, 85);
+    if (injection.last_slot) add_empty(ARM_GAP, 85);
+    expect_injection(injection, profile, length);
+    add_filler(start + EPISODE_SLOTS);
+  endtask
+
+  // An irregular profile and a window bank whose word is first read by an absent entry's tap
+  task automatic add_absent_injection();
+    int choices [$];
+    int choice;
+    int profile;
+    int part;
+    int delay;
+    foreach (irregular_list[n]) begin
+      int candidate = irregular_list[n];
+      for (int bank_part = 0; bank_part < int'(PARTS); bank_part++) begin
+        int column = int'(part_column(bank_part, profile_of[candidate].ksel));
+        int nearest = 0;
+        int nearest_row = 0;
+        for (int row = 0; row < ROWS; row++) begin
+          int entry_delay = int'(profile_of[candidate].delay[row][column]);
+          if (entry_delay != 0 && (nearest == 0 || entry_delay < nearest)) begin
+            nearest = entry_delay;
+            nearest_row = row;
+          end
+        end
+        if (nearest != 0 && !entry_present(
+                profile_of[candidate].rotation[nearest_row][column]
+            )) begin
+          choices.push_back(candidate * int'(PARTS) + bank_part);
+        end
+      end
+    end
+    if (choices.size() == 0) begin
+      $display("no irregular profile has a part first read by an absent entry");
+      errors++;
+      return;
+    end
+    choice = choices[tb_random(choices.size())];
+    profile = choice / int'(PARTS);
+    part = choice % int'(PARTS);
+    delay = tb_profile_memory(profile) + 1;
+    $display("absent entry: profile %0d, part %0d", profile, part);
+    add_injection(one_flip(ECC_WINDOW, RESIDUES * part + tb_random(RESIDUES)), profile,
+                  MIN_FRAME + delay + tb_random(20));
+  endtask
+
+  task automatic build_ecc_plan();
+    injection_t injection;
+    int widths[$] = '{16, 32, 48};
+
+    add_empty(8, 60);
+    for (int n = 0; n < 3; n++) begin
+      int profile = pick(profile_list);
+      int length = MIN_FRAME + tb_random(100);
+      add_frame(profile, length, random_shorten(profile, length), 0, 70);
+      add_gap(3, 70);
+    end
+    add_filler(plan.size() + EPISODE_SLOTS);
+
+    case (ecc_mode)
+      "single": begin
+        foreach (widths[n]) begin
+          int bank = window_bank(widths[n]);
+          if (bank < 0) continue;
+          injection = one_flip(ECC_WINDOW, bank);
+          injection.stalled = n == 0;
+          add_injection(injection);
+        end
+        injection = one_flip(ECC_WINDOW, window_bank(16));
+        injection.double_flip = 1'b1;
+        injection.second_bit = injection.first_bit;
+        add_injection(injection);
+        injection = one_flip(ECC_WINDOW, window_bank(16));
+        injection.first_bit = stored_width(ECC_WINDOW, injection.bank) +
+            tb_random((1 << ECC_BIT_W) - stored_width(ECC_WINDOW, injection.bank));
+        add_injection(injection);
+        add_absent_injection();
+        injection = one_flip(ECC_RECORD, tb_random(RECORD_CODEWORDS));
+        injection.stalled = 1'b1;
+        add_injection(injection);
+        injection = one_flip(ECC_RECORD, tb_random(RECORD_CODEWORDS));
+        injection.last_slot = 1'b1;
+        add_injection(injection);
+        add_injection(one_flip(ECC_CONTROL, 0));
+        injection = one_flip(ECC_CONTROL, 0);
+        injection.last_slot = 1'b1;
+        add_injection(injection);
+      end
+      "double": begin
+        foreach (widths[n]) begin
+          int bank = window_bank(widths[n]);
+          if (bank < 0) continue;
+          add_injection(two_flips(ECC_WINDOW, bank, 1'b1));
+        end
+        add_injection(two_flips(ECC_WINDOW, window_bank(16), 1'b0));
+        add_injection(one_flip(ECC_WINDOW, window_bank(16)));
+        add_injection(two_flips(ECC_RECORD, tb_random(RECORD_CODEWORDS), 1'b1));
+        injection = two_flips(ECC_RECORD, tb_random(RECORD_CODEWORDS), 1'b0);
+        injection.last_slot = 1'b1;
+        add_injection(injection);
+        // Fatal, so last; its flips leave the fields as stored
+        add_injection(two_flips(ECC_CONTROL, 0, 1'b0));
+      end
+      "silent": begin
+        add_injection(one_flip(ECC_RECORD, tb_random(RECORD_CODEWORDS)));
+        add_injection(two_flips(ECC_RECORD, tb_random(RECORD_CODEWORDS), 1'b1));
+        injection = one_flip(ECC_RECORD, tb_random(RECORD_CODEWORDS));
+        injection.last_slot = 1'b1;
+        add_injection(injection);
+        add_injection(one_flip(ECC_WINDOW, window_bank(16)));
+        add_injection(one_flip(ECC_CONTROL, 0));
+      end
+      default: begin
+        $display("unknown ECC run %s", ecc_mode);
+        errors++;
+      end
+    endcase
+    add_empty(8, 50);
+  endtask
+
   // Drive and check
   int interval;
   bit stepped;
@@ -454,7 +819,65 @@ module tb_stage;
     entry.tag = '0;
     entry.record = '0;
     entry.advance_percent = 80;
+    entry.arm = -1;
     return entry;
+  endfunction
+
+  // Flags that earlier stages found on a slot: none on a frame that takes an injection
+  function automatic ecc_flags_t entry_ecc(int index);
+    plan_t entry = entry_at(index);
+    int unsigned mixed = index;
+    mixed *= 32'd2654435761;
+    if (entry.kind == SLOT_FRAME && owner_injection.exists(entry.frame)) return '0;
+    return ecc_flags_t'(mixed >> 30);
+  endfunction
+
+  // A slot leaves with its incoming flags, and with more only from the read of a flipped word
+  ecc_flags_t found_flags[int][int];
+
+  function automatic int check_exit_flags(int index, ecc_flags_t flags);
+    plan_t entry;
+    ecc_flags_t incoming;
+    ecc_flags_t found;
+    if (index < 0) begin
+      if (flags != '0) begin
+        $display("stage interval %0d: flags %b on an exit that reads nothing", interval, flags);
+        return 1;
+      end
+      return 0;
+    end
+    entry = entry_at(index);
+    incoming = entry_ecc(index);
+    found = flags & ~incoming;
+    if ((flags & incoming) != incoming) begin
+      $display("stage interval %0d: flags %b lost the incoming %b", interval, flags, incoming);
+      return 1;
+    end
+    if (found == '0) return 0;
+    if (entry.kind == SLOT_FRAME && owner_injection.exists(entry.frame)) begin
+      found_flags[entry.frame][entry.slot] = found;
+      return 0;
+    end
+    $display("stage interval %0d: flags %b on a slot that owns no flipped word", interval, flags);
+    return 1;
+  endfunction
+
+  // The stage without ECC leaves a frame slot exactly like the stage under test, except where a
+  // double flip changed the data. Empty slots carry whatever the window and the record queue held.
+  function automatic int check_plain(int index);
+    plan_t entry = entry_at(index);
+    bit frame_slot = index >= 0 && entry.kind == SLOT_FRAME;
+    bit excused = frame_slot && owner_injection.exists(
+        entry.frame
+    ) && injections[owner_injection[entry.frame]].data_changed;
+    if (plain_out.tag !== stage_out.tag || plain_out.record_valid !== stage_out.record_valid ||
+        (stage_out.record_valid && plain_out.record !== stage_out.record) ||
+        plain_out.ecc !== '0 || (frame_slot && !excused &&
+        (plain_out.posterior !== stage_out.posterior || plain_out.check !== stage_out.check))) begin
+      $display("plain interval %0d: the stage without ECC left a different slot", interval);
+      return 1;
+    end
+    return 0;
   endfunction
 
   task automatic present(int index);
@@ -475,11 +898,14 @@ module tb_stage;
     stage_in.check = stage_check;
     stage_in.record_valid = entry.kind != SLOT_EMPTY && (entry.kind == SLOT_MARKER || entry.slot == 0);
     stage_in.record = entry.record;
+    stage_in.ecc = entry_ecc(index);
     chain_in.tag = entry.tag;
     chain_in.posterior = chain_posterior;
     chain_in.check = '0;
     chain_in.record_valid = stage_in.record_valid;
     chain_in.record = entry.record;
+    chain_in.ecc = '0;
+    if (entry.arm >= 0) arm_pending = entry.arm;
   endtask
 
   function automatic int check_slot(string path, int index, int chain_side, slot_tag_t tag,
@@ -532,6 +958,12 @@ module tb_stage;
   endfunction
 
   task automatic check_outputs();
+    errors += check_exit_flags(interval - int'(STAGE_LATENCY), stage_out.ecc);
+    errors += check_plain(interval - int'(STAGE_LATENCY));
+    if (chain_out.ecc !== '0) begin
+      $display("chain interval %0d: flags %b", interval, chain_out.ecc);
+      errors++;
+    end
     errors += check_slot(
         "stage",
         interval - int'(STAGE_LATENCY),
@@ -554,6 +986,27 @@ module tb_stage;
     );
   endtask
 
+  // Injections: one arm pulse each, in the cycle the injection asks for
+  task automatic try_arm();
+    injection_t injection = injections[arm_pending];
+    bit ready = injection.last_slot ? advance_q : injection.stalled ? !advance_q : 1'b1;
+    if (!ready) return;
+    if (current_injection >= 0 && injections[current_injection].applied == 0) begin
+      $display("injection %0d armed before injection %0d was applied", arm_pending,
+               current_injection);
+      errors++;
+    end
+    inject_arm = 1'b1;
+    inject.stage = '0;
+    inject.memory = injection.memory;
+    inject.bank = ECC_BANK_W'(injection.bank);
+    inject.first_bit = ECC_BIT_W'(injection.first_bit);
+    inject.second_bit = ECC_BIT_W'(injection.second_bit);
+    inject.double = injection.double_flip;
+    current_injection = arm_pending;
+    arm_pending = -1;
+  endtask
+
   always @(negedge clk) begin
     if (running) begin
       if (stepped) begin
@@ -562,9 +1015,86 @@ module tb_stage;
       end
       stepped = advance_q;
       if (advance_q) check_outputs();
+      inject_arm = 1'b0;
+      if (arm_pending >= 0) try_arm();
       flow.advance_next = tb_random(100) < entry_at(interval).advance_percent;
+      if (arm_pending >= 0 && injections[arm_pending].stalled) flow.advance_next = 1'b0;
     end
   end
+
+  // Events and applied pulses belong to the injection armed last
+  always @(negedge clk) begin
+    if (running) begin
+      if (stage_event.corrected || stage_event.uncorrectable || stage_event.fatal) begin
+        if (current_injection < 0) begin
+          $display("interval %0d: ECC event %p with no injection", interval, stage_event);
+          errors++;
+        end else begin
+          injections[current_injection].corrected += int'(stage_event.corrected);
+          injections[current_injection].uncorrectable += int'(stage_event.uncorrectable);
+          injections[current_injection].fatals += int'(stage_event.fatal);
+          if (stage_event.uncorrectable && !injections[current_injection].captured) begin
+            injections[current_injection].captured = 1'b1;
+            injections[current_injection].capture  = stage_event;
+          end
+        end
+      end
+      if (stage_applied) begin
+        if (current_injection < 0) begin
+          $display("interval %0d: injection applied with none armed", interval);
+          errors++;
+        end else begin
+          injections[current_injection].applied++;
+        end
+      end
+      if (plain_applied !== 1'b0 || plain_event !== '0) begin
+        $display("interval %0d: ECC output of the stage without ECC", interval);
+        errors++;
+      end
+    end
+  end
+
+  // Each injection was applied once, counted as it should, and flagged its frame's slot only
+  function automatic int check_injections();
+    int found = 0;
+    foreach (injections[n]) begin
+      injection_t injection = injections[n];
+      int owner = injection.owner_frame;
+      int flagged = 0;
+      bit ok = 1'b1;
+      string bits;
+      string verdict;
+      ok &= injection.applied == 1;
+      ok &= injection.corrected == int'(injection.flags.corrected);
+      ok &= injection.uncorrectable == int'(injection.flags.uncorrectable);
+      ok &= injection.fatals == int'(injection.fatal);
+      if (injection.flags.uncorrectable) begin
+        ok &= injection.captured && injection.capture.memory == injection.memory &&
+            int'(injection.capture.bank) == injection.place_bank &&
+            int'(injection.capture.address) == injection.place_address;
+      end
+      if (found_flags.exists(owner)) begin
+        foreach (found_flags[owner][slot]) begin
+          ok &= slot == injection.flagged_slot && found_flags[owner][slot] == injection.flags;
+          flagged++;
+        end
+      end
+      ok &= flagged == int'(injection.flagged_slot >= 0);
+      bits = $sformatf("%0d", injection.first_bit);
+      if (injection.double_flip) bits = $sformatf("%s and %0d", bits, injection.second_bit);
+      if (injection.stalled) bits = {bits, ", armed in a stall"};
+      if (injection.last_slot) bits = {bits, ", last slot"};
+      verdict = ok ? "" : " WRONG";
+      $display(
+          "injection %0d: memory %0d bank %0d bit %s, frame %0d slot %0d, flagged slot %0d; applied %0d, corrected %0d, uncorrectable %0d, fatal %0d, place %0d/%0d (expected %0d/%0d)%s",
+          n, injection.memory, injection.bank, bits, owner, injection.owner_slot,
+          injection.flagged_slot, injection.applied, injection.corrected, injection.uncorrectable,
+          injection.fatals, injection.capture.bank, injection.capture.address,
+          injection.place_bank, injection.place_address, verdict);
+      found += int'(!ok);
+    end
+    return found;
+  endfunction
 
   initial begin
     longint seed;
@@ -572,9 +1102,14 @@ module tb_stage;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_init(int'(LAYOUT), seed);
     errors = 0;
+    if (!$value$plusargs("ecc=%s", ecc_mode)) ecc_mode = "";
+    record_has_reader = ecc_mode != "silent";
+    inject_arm = 1'b0;
+    inject = '0;
     load_profile_files();
     make_profiles();
-    build_plan();
+    if (ecc_mode == "") build_plan();
+    else build_ecc_plan();
     $display(
         "seed %0d: %0d profiles, %0d frames (K 6/12/18/24: %0d/%0d/%0d/%0d, %0d irregular), %0d slots",
         seed, profile_count, frames_made, frames_per_k[0], frames_per_k[1], frames_per_k[2],
@@ -602,6 +1137,11 @@ module tb_stage;
     end
     $display("%0d cycles, %0d advances, %0d stage slots and %0d chain slots checked", cycles,
              interval, stage_slots, chain_slots);
+    errors += check_injections();
+    if (ecc_mode != "" && injections.size() == 0) begin
+      $display("ECC run %s without injections", ecc_mode);
+      errors++;
+    end
     if (errors == 0) begin
       $display("PASS");
       $finish;

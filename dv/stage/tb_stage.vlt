@@ -1,7 +1,7 @@
 `verilator_config
 
-// Every stage is built once and instantiated thirteen times
+// The stage is built once with ECC, instantiated thirteen times, and once without
 hier_block -module "hv_stage"
 
-// The wrapper that Verilator writes for the stage block is not design source
-coverage_off -file "*/Vhv_stage/*"
+// The wrappers that Verilator writes for the stage blocks are not design source
+coverage_off -file "*/Vhv_stage*/*"

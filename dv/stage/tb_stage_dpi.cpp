@@ -30,6 +30,9 @@ struct Frame {
   std::vector<uint8_t> chain_hard;
   int stage_checked = 0;
   int chain_checked = 0;
+  // A double flip in the stage's data lets the frame differ there, so its mismatches are only counted
+  bool excused = false;
+  int excused_mismatches = 0;
 };
 
 hv_build build;
@@ -366,9 +369,14 @@ int tb_slot_check(int index, int slot, int chain, const svBitVecVal *posterior, 
   const int8_t *expected = chain ? &frame.chain_out[base] : &frame.stage_out[base];
   const hv_check_record &record = chain ? frame.chain_record_out[size_t(slot)] : frame.stage_record_out[size_t(slot)];
   const char *path = chain ? "chain" : "stage";
+  const bool quiet = !chain && frame.excused;
   int errors = 0;
 
   auto report = [&](const char *what, int row, int position, int seen, int wanted) {
+    if (quiet) {
+      frame.excused_mismatches++;
+      return;
+    }
     errors++;
     if (reports++ < kReportLimit)
       std::printf("%s frame %d (K %d, N %d) slot %d: %s row %d at %d is %d, model %d\n", path, index, profile.k,
@@ -420,6 +428,8 @@ int tb_frame_finish(int index) {
                 frame.chain_checked, frame.length);
     errors++;
   }
+  if (frame.excused)
+    std::printf("frame %d: %d stage mismatches after a double flip\n", index, frame.excused_mismatches);
   if (frame.noiseless) {
     int weight = hv_syndrome_weight(&build, &profile, frame.length, frame.chain_hard.data());
     if (weight != 0) {
@@ -431,6 +441,9 @@ int tb_frame_finish(int index) {
   frame = Frame();
   return errors;
 }
+
+// Lets the stage's output of a frame differ from the model
+void tb_frame_excuse(int index) { frames[size_t(index)].excused = true; }
 
 int tb_profile_columns(int index) { return profiles[size_t(index)].k; }
 

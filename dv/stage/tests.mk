@@ -6,6 +6,12 @@ STAGE_DIR := $(BUILD)/stage
 STAGE_SEEDS := 1 2
 STAGE_LAYOUT_SEEDS := 4
 STAGE_SIM_SEEDS := 3
+# Window memory ECC runs as mode:seed, each with its own plan of injections
+STAGE_ECC_RUNS := single:5 double:6 silent:7
+STAGE_LAYOUT_ECC_RUNS := single:8 double:9
+STAGE_SIM_ECC_RUNS := double:10
+stage_mode = $(word 1,$(subst :, ,$(1)))
+stage_seed = $(word 2,$(subst :, ,$(1)))
 
 # The model library without its command-line harness
 STAGE_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
@@ -13,16 +19,18 @@ STAGE_DPI := dv/stage/tb_stage_dpi.cpp $(STAGE_MODEL)
 STAGE_PROFILES := $(sort $(wildcard dv/tests/cases/profiles/*.hex dv/tests/cases/model/*.hex))
 STAGE_RUN_ARGS := +profiles=$(STAGE_DIR)/profiles.txt
 
-# The design's file list of each size with the checkers of the primitives and of the stage, and the
-# testbench
+# The design's file list of each size with the checkers of the primitives and of the stage, the ECC
+# cover points, and the testbench
 STAGE_CHECKERS := rtl/check/hv_cn_array_checker.sv rtl/check/hv_window_mem_checker.sv \
-  rtl/check/hv_record_queue_checker.sv rtl/check/hv_stage_checker.sv rtl/check/hv_stage_binds.sv
-STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKERS) -f dv/stage/tb_stage.f
+  rtl/check/hv_record_queue_checker.sv rtl/check/hv_stage_checker.sv rtl/check/hv_stage_ecc_checker.sv \
+  rtl/check/hv_stage_binds.sv
+STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKERS) dv/tb/tb_ecc_cover.sv \
+  -f dv/stage/tb_stage.f
 
-# Thirteen stages: each is verilated once as a hierarchical block, and loops stay loops. The
-# build runs in two steps because the generated makefile verilates a block twice in parallel
-# when it does both under -j.
-STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) --hierarchical --unroll-count 4 \
+# Fourteen stages, one of them without ECC: each kind is verilated once as a hierarchical block,
+# and loops stay loops. The build runs in two steps because the generated makefile verilates a
+# block twice in parallel when it does both under -j. The design's lint waivers hold here too.
+STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) $(LINT_WAIVERS) --hierarchical --unroll-count 4 \
   -CFLAGS -I$(CURDIR)/dv/model $(call hier_main,tb_stage)
 STAGE_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 
@@ -67,3 +75,14 @@ $(foreach seed,$(STAGE_SIM_SEEDS), \
   $(eval $(call test_run,stage,sim-$(seed),$(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so, \
     $(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) +seed=$(seed) +short \
     $(STAGE_RUN_ARGS),tb_stage,$(seed)))))
+# $(call stage_ecc_args,RUN): plusargs of an ECC run
+stage_ecc_args = +seed=$(call stage_seed,$(1)) +ecc=$(call stage_mode,$(1)) $(STAGE_RUN_ARGS)
+$(foreach run,$(STAGE_ECC_RUNS), \
+  $(eval $(call verilator_test,stage,verilator-ecc-$(call stage_mode,$(run)),$(stage.full.directory),tb_stage,$(call stage_seed,$(run)),$(call stage_ecc_args,$(run)))) \
+  $(eval run-stage-verilator-ecc-$(call stage_mode,$(run)): $(STAGE_DIR)/profiles.txt))
+$(foreach run,$(STAGE_LAYOUT_ECC_RUNS), \
+  $(eval $(call verilator_test,stage,verilator-layout-ecc-$(call stage_mode,$(run)),$(stage.layout.directory),tb_stage,$(call stage_seed,$(run)),$(call stage_ecc_args,$(run)))) \
+  $(eval run-stage-verilator-layout-ecc-$(call stage_mode,$(run)): $(STAGE_DIR)/profiles.txt))
+$(foreach run,$(STAGE_SIM_ECC_RUNS), \
+  $(eval $(call test_run,stage,sim-ecc-$(call stage_mode,$(run)),$(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so, \
+    $(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) $(call stage_ecc_args,$(run)),tb_stage,$(call stage_seed,$(run))))))

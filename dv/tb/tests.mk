@@ -5,7 +5,7 @@ TB_DIR := $(BUILD)/tb
 TB_TIMEOUT := 900
 
 # Testbench and the model library without its command-line harness
-TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv
+TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv dv/tb/tb_ecc_cover.sv
 TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
 # Every checker of the build, as its lint reads them
@@ -38,9 +38,9 @@ TB_SIM_ARGS_reset := +frames=1
 
 # Twelve stages: the stage is verilated once as a hierarchical block, and loops stay loops. The
 # build runs in two steps because the generated makefile verilates a block twice in parallel when
-# it does both under -j.
+# it does both under -j. The design's lint waivers hold here too.
 TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
-  --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
+  $(LINT_WAIVERS) --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
 # Only the layout-size models count coverage. It doubles the full-size build, and the full-size runs
 # hit the same lines and branches as the layout-size runs. They count lines and branches
 # only, because the testbench counts the test plan's cover points itself, and the cover statements
