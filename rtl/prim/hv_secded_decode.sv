@@ -46,8 +46,9 @@ module hv_secded_decode
 
   assign odd   = ^codeword;
 
-  // Positions above the last data bit exist only as check bits
-  assign known = syndrome <= LAST_POSITION || $onehot0(syndrome);
+  // Positions above the last data bit exist only as check bits. The one-hot test is written out,
+  // because $onehot0 gives two states and would turn a word that is not known into a known flag.
+  assign known = syndrome <= LAST_POSITION || (syndrome & (syndrome - 1'b1)) == '0;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
