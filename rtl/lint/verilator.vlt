@@ -9,4 +9,3 @@ lint_off -rule UNUSEDPARAM -file "*/hv_pkg.sv" -match "*ENCODER_LATENCY*"
 
 // The decoder advance is kept in the top level as an observation point for the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/hv_fec_top.sv" -match "*advance*"
-

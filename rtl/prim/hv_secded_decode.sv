@@ -48,6 +48,8 @@ module hv_secded_decode
 
   // Positions above the last data bit exist only as check bits. With every position taken by a
   // data or check bit the comparison would be constant, which lint refuses.
+  // The one-hot test is written out, because $onehot0 gives two states and would turn a word
+  // that is not known into a known flag.
   if (LAST_POSITION == '1) begin : g_every_position
     assign known = 1'b1;
   end else begin : g_some_positions
