@@ -189,6 +189,16 @@ module hv_stage
   assign forced_distance = distance_t'(step_q[0].tag.index) -
       distance_t'(records[newest].forced_slot);
 
+  // With ECC every stored field must be known even after a start from unknown values, because a
+  // codeword of unknown data reads with unknown flags. So the marker tag is kept only for a
+  // marker, and a slot outside a frame enters with zero data, whatever the stage before left in
+  // its output registers.
+  logic in_marker;
+  logic in_cleared;
+
+  assign in_marker  = in_record_valid && !in_tag.valid;
+  assign in_cleared = ECC_EN && !in_tag.valid;
+
   // Control pipeline. Steps hold no slot after reset until the first slots reach them.
   slot_address_t entry_address;
   ecc_flags_t window_tap_flags;
@@ -201,8 +211,8 @@ module hv_stage
     end else if (advance) begin
       step_q[0] <= '0;
       step_q[0].tag <= in_tag;
-      step_q[0].marker <= in_record_valid && !in_tag.valid;
-      step_q[0].marker_tag <= in_record.tag;
+      step_q[0].marker <= in_marker;
+      step_q[0].marker_tag <= ECC_EN && !in_marker ? '0 : in_record.tag;
       step_q[0].occupied <= 1'b1;
       step_q[0].live <= filled == FILL_W'(WINDOW);
       step_q[0].ecc <= in_ecc;
@@ -229,8 +239,8 @@ module hv_stage
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      entering_posterior <= in_posterior;
-      check_q[0] <= in_check;
+      entering_posterior <= in_cleared ? '0 : in_posterior;
+      check_q[0] <= in_cleared ? '0 : in_check;
       for (int step = 1; step <= STEP_READ; step++) begin
         check_q[step] <= check_q[step-1];
       end

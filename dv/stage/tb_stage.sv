@@ -171,12 +171,19 @@ module tb_stage;
       .ecc_event(plain_event)
   );
 
+  // The chain runs without injections
+  hv_ecc_if chain_ecc ();
+
+  assign chain_ecc.inject_arm = 1'b0;
+  assign chain_ecc.inject = '0;
+
   hv_stage_chain chain (
       .clk(clk),
       .rst_n(rst_n),
       .flow(flow),
       .chain_in(chain_in),
-      .chain_out(chain_out)
+      .chain_out(chain_out),
+      .ecc(chain_ecc)
   );
 
   initial begin
