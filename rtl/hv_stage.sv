@@ -441,15 +441,21 @@ module hv_stage
   if (ECC_EN) begin : g_record_ecc
     localparam int unsigned RecordPaddedW = RECORD_CODEWORDS * RECORD_DATA_W;
     localparam int unsigned RecordStoredW = RECORD_CODEWORDS * RECORD_COLUMN_W;
+    localparam int unsigned RecordCodeW = RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
+        RECORD_DATA_W
+    );
     localparam int unsigned ControlDataW = $bits(control_word_t);
     localparam int unsigned ControlCodeW = ControlDataW + hv_prim_pkg::secded_check_bits(
         ControlDataW
     );
 
-    // Each record codeword fills one column of the record macros
-    if (RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
-            RECORD_DATA_W
-        ) != RECORD_COLUMN_W) begin : g_column_check
+    // The control fields are one codeword, and each record codeword fills one column of the record
+    // macros
+    if (CONTROL_CODEWORDS != 1) begin : g_control_check
+      $error("hv_stage: the control fields are one codeword, not %0d", CONTROL_CODEWORDS);
+    end
+
+    if (RecordCodeW != RECORD_COLUMN_W) begin : g_column_check
       $error(
           "hv_stage: a record codeword of %0d data bits is not %0d bits",
           RECORD_DATA_W,
