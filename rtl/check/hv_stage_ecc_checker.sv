@@ -26,22 +26,6 @@ module hv_stage_ecc_checker
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
-  // Armed from the pulse until the cycle after the one that applied it
-  logic armed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      armed <= 1'b0;
-    end else begin
-      if (inject_applied) begin
-        armed <= 1'b0;
-      end
-      if (inject_arm) begin
-        armed <= 1'b1;
-      end
-    end
-  end
-
   outputs_known :
   assert property (!$isunknown({out_ecc, inject_applied, ecc_event}))
   else
@@ -93,6 +77,22 @@ module hv_stage_ecc_checker
 
   // A stage without ECC never applies an injection, so only one with ECC keeps these rules
   if (ECC_EN) begin : g_injection
+    // Armed from the pulse until the cycle after the one that applied it
+    logic armed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        armed <= 1'b0;
+      end else begin
+        if (inject_applied) begin
+          armed <= 1'b0;
+        end
+        if (inject_arm) begin
+          armed <= 1'b1;
+        end
+      end
+    end
+
     arm_while_idle :
     assert property (inject_arm |-> !armed || inject_applied)
     else $error("injection armed while another is armed");
@@ -105,6 +105,10 @@ module hv_stage_ecc_checker
     assert property (inject_applied |=> !inject_applied)
     else $error("inject_applied longer than one cycle");
   end else begin : g_off
+    logic unused_arm;
+
+    assign unused_arm = inject_arm;
+
     silent_without_ecc :
     assert property (out_ecc == '0 && !inject_applied && ecc_event == '0)
     else $error("ECC output without ECC");
