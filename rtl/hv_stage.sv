@@ -202,7 +202,7 @@ module hv_stage
       step_q[0] <= '0;
       step_q[0].tag <= in_tag;
       step_q[0].marker <= in_record_valid && !in_tag.valid;
-      step_q[0].marker_tag <= in_record.tag;
+      step_q[0].marker_tag <= ECC_EN && !in_record_valid ? '0 : in_record.tag;
       step_q[0].occupied <= 1'b1;
       step_q[0].live <= filled == FILL_W'(WINDOW);
       step_q[0].ecc <= in_ecc;
@@ -223,13 +223,15 @@ module hv_stage
     end
   end
 
-  // Slot data and old records
+  // Slot data and old records. With ECC the exit reads of empty slots count, so an empty slot
+  // enters as zeros and its marker tag only from a record: the junk that an empty slot carries may
+  // be unknown in a four-state simulation, and so would the flags of its words.
   posterior_slot_t entering_posterior;
   check_record_t check_q[STEP_READ+1];
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      entering_posterior <= in_posterior;
+      entering_posterior <= ECC_EN && !in_tag.valid ? '0 : in_posterior;
       check_q[0] <= in_check;
       for (int step = 1; step <= STEP_READ; step++) begin
         check_q[step] <= check_q[step-1];
