@@ -519,7 +519,7 @@ module tb_stage;
 
   // Window memory ECC runs: +ecc=single, double or silent. Each injection is armed in a gap before
   // the frame that takes it, or just before the record of a frame's last slot, and the next one
-  // only after every read of the flipped word.
+  // only after the exit of the slot that holds the flipped word.
   localparam int unsigned CONTROL_DATA_W = $bits(slot_tag_t) + 1 + TAG_W + $bits(ecc_flags_t);
   localparam int unsigned ARM_GAP = 12;
   localparam int unsigned EPISODE_SLOTS = WINDOW + 24;
@@ -685,7 +685,7 @@ module tb_stage;
     add_frame(profile, length, random_shorten(profile, length), 0, 85);
     if (injection.last_slot) add_empty(ARM_GAP, 85);
     expect_injection(injection, profile, length);
-    add_filler(start + EPISODE_SLOTS);
+    add_filler(start + injection.owner_slot + EPISODE_SLOTS);
   endtask
 
   // An irregular profile and a window bank whose word is first read by an absent entry's tap
@@ -1064,6 +1064,7 @@ module tb_stage;
       bit ok = 1'b1;
       string bits;
       string verdict;
+      ecc_flags_t owner_flags[int];
       ok &= injection.applied == 1;
       ok &= injection.corrected == int'(injection.flags.corrected);
       ok &= injection.uncorrectable == int'(injection.flags.uncorrectable);
@@ -1073,11 +1074,10 @@ module tb_stage;
             int'(injection.capture.bank) == injection.place_bank &&
             int'(injection.capture.address) == injection.place_address;
       end
-      if (found_flags.exists(owner)) begin
-        foreach (found_flags[owner][slot]) begin
-          ok &= slot == injection.flagged_slot && found_flags[owner][slot] == injection.flags;
-          flagged++;
-        end
+      if (found_flags.exists(owner)) owner_flags = found_flags[owner];
+      foreach (owner_flags[slot]) begin
+        ok &= slot == injection.flagged_slot && owner_flags[slot] == injection.flags;
+        flagged++;
       end
       ok &= flagged == int'(injection.flagged_slot >= 0);
       bits = $sformatf("%0d", injection.first_bit);
