@@ -189,16 +189,6 @@ module hv_stage
   assign forced_distance = distance_t'(step_q[0].tag.index) -
       distance_t'(records[newest].forced_slot);
 
-  // With ECC every stored field must be known even after a start from unknown values, because a
-  // codeword of unknown data reads with unknown flags. So the marker tag is kept only for a
-  // marker, and a slot outside a frame enters with zero data, whatever the stage before left in
-  // its output registers.
-  logic in_marker;
-  logic in_cleared;
-
-  assign in_marker  = in_record_valid && !in_tag.valid;
-  assign in_cleared = ECC_EN && !in_tag.valid;
-
   // Control pipeline. Steps hold no slot after reset until the first slots reach them.
   slot_address_t entry_address;
   ecc_flags_t window_tap_flags;
@@ -211,8 +201,8 @@ module hv_stage
     end else if (advance) begin
       step_q[0] <= '0;
       step_q[0].tag <= in_tag;
-      step_q[0].marker <= in_marker;
-      step_q[0].marker_tag <= ECC_EN && !in_marker ? '0 : in_record.tag;
+      step_q[0].marker <= in_record_valid && !in_tag.valid;
+      step_q[0].marker_tag <= ECC_EN && !in_record_valid ? '0 : in_record.tag;
       step_q[0].occupied <= 1'b1;
       step_q[0].live <= filled == FILL_W'(WINDOW);
       step_q[0].ecc <= in_ecc;
@@ -233,14 +223,16 @@ module hv_stage
     end
   end
 
-  // Slot data and old records
+  // Slot data and old records. With ECC the exit reads of empty slots count, so an empty slot
+  // enters as zeros and its marker tag only from a record: the junk that an empty slot carries may
+  // be unknown in a four-state simulation, and so would the flags of its words.
   posterior_slot_t entering_posterior;
   check_record_t check_q[STEP_READ+1];
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      entering_posterior <= in_cleared ? '0 : in_posterior;
-      check_q[0] <= in_cleared ? '0 : in_check;
+      entering_posterior <= ECC_EN && !in_tag.valid ? '0 : in_posterior;
+      check_q[0] <= in_check;
       for (int step = 1; step <= STEP_READ; step++) begin
         check_q[step] <= check_q[step-1];
       end
@@ -451,15 +443,21 @@ module hv_stage
   if (ECC_EN) begin : g_record_ecc
     localparam int unsigned RecordPaddedW = RECORD_CODEWORDS * RECORD_DATA_W;
     localparam int unsigned RecordStoredW = RECORD_CODEWORDS * RECORD_COLUMN_W;
+    localparam int unsigned RecordCodeW = RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
+        RECORD_DATA_W
+    );
     localparam int unsigned ControlDataW = $bits(control_word_t);
     localparam int unsigned ControlCodeW = ControlDataW + hv_prim_pkg::secded_check_bits(
         ControlDataW
     );
 
-    // Each record codeword fills one column of the record macros
-    if (RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
-            RECORD_DATA_W
-        ) != RECORD_COLUMN_W) begin : g_column_check
+    // The control fields are one codeword, and each record codeword fills one column of the record
+    // macros
+    if (CONTROL_CODEWORDS != 1) begin : g_control_check
+      $error("hv_stage: the control fields are one codeword, not %0d", CONTROL_CODEWORDS);
+    end
+
+    if (RecordCodeW != RECORD_COLUMN_W) begin : g_column_check
       $error(
           "hv_stage: a record codeword of %0d data bits is not %0d bits",
           RECORD_DATA_W,
@@ -720,7 +718,7 @@ module hv_stage
     always_comb begin
       for (int position = 0; position < FLIP_W; position++) begin
         inject_flip[position] = inject_q.first_bit == ECC_BIT_W'(position) ||
-            (inject_q.double_flip && inject_q.second_bit == ECC_BIT_W'(position));
+            (inject_q.double && inject_q.second_bit == ECC_BIT_W'(position));
       end
     end
 
