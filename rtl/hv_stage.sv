@@ -718,7 +718,7 @@ module hv_stage
     always_comb begin
       for (int position = 0; position < FLIP_W; position++) begin
         inject_flip[position] = inject_q.first_bit == ECC_BIT_W'(position) ||
-            (inject_q.double && inject_q.second_bit == ECC_BIT_W'(position));
+            (inject_q.double_flip && inject_q.second_bit == ECC_BIT_W'(position));
       end
     end
 
