@@ -239,3 +239,76 @@ through min-sum, the window and the encoder.
        Top-level commit test (``make test-tb_commit`` and
        ``make test-tb_layout_commit``): the same refusals, and an irregular
        profile that commits and then decodes bit-exactly.
+
+Window memory ECC
+-----------------
+
+The ECC plan was reviewed in the same way before its RTL was written, by
+working injections and resets through the window, the record memory and the
+exit of a stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 17
+     - An irregular K = 12 profile whose column 2 has delays 0 (present), 13
+       (absent) and 26 (present). Two flipped bits land on slot 40's entry
+       write in stage 4. The absent row-1 tap reads the word at +13 and,
+       counting only present taps, reports nothing. Its unchanged write-back
+       at +21 stores the wrong posteriors with fresh check bits, so the row-2
+       tap and the exit read a clean word: no counter, flag or interrupt, and
+       the frame differs from the model.
+     - high
+     - Every read whose data is used or written back counts: every tap inside
+       the frame, of a present or an absent entry, the exit of a live slot,
+       and the record read at the exit of every stage but the last.
+     - Stage unit test (``make test-stage``, runs ``ecc-single`` and
+       ``ecc-double``): single and double flips in a word that an absent
+       entry's tap reads first, counted and flagged. Top-level tests
+       ``make test-tb_ecc_single`` and ``make test-tb_ecc_double``: the same
+       injection with the decoder idle, bit-exact after a single flip.
+   * - 18
+     - The tag and marker bits shared codewords with record data, and
+       liveness was taken from the decoded tag. After reset the exit reads
+       unwritten tag words, so liveness is unknown. In traffic a double error
+       that clears slot 0's valid bit makes the read look dead, nothing is
+       raised, and the next stage loses the frame record.
+     - high
+     - The control fields form a codeword of their own. Whether a word has
+       been written since reset comes from the stage's fill count, never from
+       the word, and every uncorrectable control read is fatal whatever it
+       decodes to. Empty slots enter a stage with zero data, so that no word
+       is written from unknown values after a start from them.
+     - ``make test-tb_ecc_double``: a double flip in a control codeword sets
+       ECC_FATAL and the interrupt, APB answers, and a reset recovers with
+       later frames bit-exact. ``make gate-xstart-netlist``: the start from X
+       with ECC present leaves every control output known and raises no ECC
+       event or status bit. The stage testbench's four-state run
+       (``run-stage-sim-3``) checks that no written word reads with unknown
+       flags.
+   * - 19
+     - The plan's record split named no macro, and the cost went unstated:
+       window banks grow from 16, 32 and 48 to 22, 39 and 55 bits, about
+       10,000 um2 of flops per stage, and the stage memory passes the plan's
+       budget of about 200 kbit.
+     - low
+     - The architecture states the split (57 data bits and 7 check bits in
+       one 64-bit macro column), the macro count against today's, and the
+       measured area with and without ECC.
+     - ``make synth`` and ``make synth-no_ecc``, and the memory table in
+       ``doc/architecture.rst``.
+   * - 20
+     - The last stage's record data has no reader, so an injection there
+       would count under one reading of the plan and not under another.
+     - low
+     - The last stage's record data reads never count, and an injection
+       there is silent. Its control codewords are read and count.
+     - Stage unit test run ``ecc-silent`` and ``make test-tb_ecc_single``:
+       an injection into stage 11's record data counts nothing, flags no
+       frame, and every frame is bit-exact.
