@@ -2,7 +2,9 @@
 module tb_ecc_cover
   import hv_pkg::*;
   import hv_stage_pkg::*;
-(
+#(
+    parameter bit ECC_EN = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
@@ -91,6 +93,7 @@ module tb_ecc_cover
     hit[INJECT_STALLED] = inject_arm && !advance;
     hit[INJECT_LAST_SLOT] = (record_inject_taken && check_last) ||
         (window_inject_taken && window_entry_taken && write_last);
+    if (!ECC_EN) hit = '0;
   end
 
   // Reported in the log, because Verilator cannot write the coverage of the hierarchical model
@@ -111,7 +114,9 @@ module tb_ecc_cover
 
 endmodule
 
-bind hv_stage tb_ecc_cover ecc_cover (
+bind hv_stage tb_ecc_cover #(
+    .ECC_EN(ECC_EN)
+) ecc_cover (
     .clk(clk),
     .rst_n(rst_n),
     .advance(advance),
