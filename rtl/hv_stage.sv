@@ -224,8 +224,8 @@ module hv_stage
   end
 
   // Slot data and old records. With ECC the exit reads of empty slots count, so an empty slot
-  // enters as zeros and its marker tag only from a record: the junk that an empty slot carries may
-  // be unknown in a four-state simulation, and so would the flags of its words.
+  // enters as zeros and takes its marker tag only from a record. The junk it carries may be unknown
+  // in a four-state simulation, and so would be the flags of its words.
   posterior_slot_t entering_posterior;
   check_record_t check_q[STEP_READ+1];
 
@@ -745,7 +745,8 @@ module hv_stage
       end
     end
 
-    // One event per advance: control first, then the lowest record codeword, then the window
+    // One event per advance, placed at the control word, else the lowest record codeword, else
+    // the lowest window bank
     ecc_event_t event_next;
 
     always_comb begin

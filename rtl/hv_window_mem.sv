@@ -42,7 +42,7 @@ module hv_window_mem
     // Updated tap data in natural order, step STEP_WRITE_TAPS + 1
     input posterior_slot_t [ROWS-1:0] write_posterior,
 
-    // What the reads found, step STEP_READ: the taps, and the exit when it counts
+    // Flags of the tap reads and of the exit read when it counts, step STEP_READ
     input  logic       exit_live,
     output ecc_flags_t tap_flags,
     output ecc_flags_t exit_flags,
@@ -439,7 +439,7 @@ module hv_window_mem
     assign report_corrected = report_corrected_q;
     assign report_uncorrectable = report_uncorrectable_q;
 
-    // Injection: the bank is chosen in the select step and written two advances later
+    // Injection, chosen in the select step and written two advances later
     logic [ECC_WINDOW_BANKS-1:0] frame_write;
     logic [ECC_WINDOW_BANKS-1:0] chosen;
     logic inject_select_q;
