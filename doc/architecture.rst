@@ -159,6 +159,80 @@ slot eight advances earlier, so this also holds across a profile change.
 The exit read of a slot at age W = 76 comes after its last write-back, which
 is at most 63 + 8 advances after entry.
 
+Stage memory ECC
+----------------
+
+With ``ECC_EN`` set, which is the default, a stage keeps its window banks, its
+check records and the control fields of each slot as extended Hamming
+codewords. Every word is encoded on its way into the write register of its
+memory and decoded on its way into a read register, so the data path, the bank
+accesses, the eight-advance loop and STAGE_LATENCY stay as they are. With
+``ECC_EN`` clear the stage synthesizes to the same cells as before.
+
+=========  ==========================  ======  ======  ================================
+memory     word                        data    stored  built as (full build)
+=========  ==========================  ======  ======  ================================
+window     one part of one slot        16-48   22-55   144 flop banks of 19 words
+record     57 bits of a check record   57      64      28 macros of 128 x 64
+control    tag, marker, marker tag     37      44      76 x 44 flops
+           and the slot's ECC flags
+=========  ==========================  ======  ======  ================================
+
+Each window bank is an ``hv_ram_1r1w_secded``, a flop RAM with the decoder
+between its row select and its read register. The check bits are formed after
+the write-source select, so the write register holds the codeword, and the
+corrected data and its two flags are registered together at the read step, as
+the plain data was.
+
+The check record of 1,584 bits is cut into 28 codewords, the last padded with
+zeros. Each is stored as 64 bits and so fills exactly one column of the
+128 x 64 register file that the RAM wrapper picks, which the stage checks when
+it is elaborated. That is 28 macros per stage instead of 26 (16 of 64 x 64
+instead of 15 in the layout build). The control fields moved out of that memory
+into a flop memory of their own, because with them the record would need a
+29th macro. Both memories are encoded at STEP_CHECK and written one advance
+later. They are read one advance earlier than before, with the exit slot's
+address at step 0, and the corrected words are registered so that they are
+ready at STEP_READ.
+
+A tap's read flags belong to the check slot x that is processed. They are ORed
+into x's flags in the step pipeline, next to the flags x brought from the
+stages before it, and stored in x's control word. When a slot leaves,
+``out_ecc`` is its stored flags ORed with what its own exit reads found. A read
+counts when a tap inside the frame with a nonzero delay made it, or when the
+exit made it after the stage has taken WINDOW slots since reset (the record
+read only while ``record_has_reader`` is high). We take this from the tap
+claims, which travel to the read step next to the data, and from the fill
+count, never from the word, so memories that start unknown after reset raise
+nothing. Exit reads of empty slots count too, so an empty slot enters an ECC
+stage as zeros and takes a marker tag only from a record. Otherwise the junk
+it carries, unknown in a four-state simulation, would give unknown flags.
+
+The event of an advance is formed from the read registers in the cycle after
+it. The window finds the first uncorrectable bank of each part in that cycle
+and the first part in the next, where the stage adds the control and record
+reads with their priority and registers ``ecc_event``, three cycles after the
+advance.
+
+An injection is latched on ``inject_arm``. The window looks for the first write
+of the chosen bank that holds a frame slot when it selects its write sources,
+and flips the stored bits two advances later as the word is written. The record
+and control memories take the next check record of a valid slot and flip bits
+in their write register. The injection stays latched until that write is done,
+so its flip mask cannot change under it, and ``inject_applied`` then pulses
+once. For example, an injection into window bank 10 (part 2, residue 2) is
+taken by the entry write of the first frame slot with a window address of 2
+modulo 4, and the first tap of that part's column to read the slot corrects
+the word and writes it back clean.
+
+At full size ``make synth-hv_stage`` gives 728,569 cells and 125,801 um2 with
+ECC, against 679,372 cells and 104,708 um2 without, and the stage still meets
+3.125 ns with 208 ps to spare, on the advance's fan-out into the window banks'
+write enables. Of the 21,093 um2 that ECC adds, 8,141 um2 are flops (18,240 of
+them the check bits of the window banks) and 550 um2 the two extra macros. The
+rest is the wider row selects of the banks, 173 encoders and 173 decoders, and
+the flip logic.
+
 Syndrome and egress
 -------------------
 
