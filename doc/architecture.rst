@@ -167,7 +167,8 @@ check records and the control fields of each slot as extended Hamming
 codewords. Every word is encoded on its way into the write register of its
 memory and decoded on its way into a read register, so the data path, the bank
 accesses, the eight-advance loop and STAGE_LATENCY stay as they are. With
-``ECC_EN`` clear the stage synthesizes to the same cells as before.
+``ECC_EN`` clear the stage synthesizes to the same cell count, area and slack as
+before.
 
 =========  ==========================  ======  ======  ================================
 memory     word                        data    stored  built as (full build)
