@@ -159,8 +159,8 @@ slot eight advances earlier, so this also holds across a profile change.
 The exit read of a slot at age W = 76 comes after its last write-back, which
 is at most 63 + 8 advances after entry.
 
-Stage memory ECC
-----------------
+Window memory ECC
+-----------------
 
 With ``ECC_EN`` set, which is the default, a stage keeps its window banks, its
 check records and the control fields of each slot as extended Hamming
@@ -233,6 +233,43 @@ write enables. Of the 21,093 um2 that ECC adds, 8,141 um2 are flops (18,240 of
 them the check bits of the window banks) and 550 um2 the two extra macros. The
 rest is the wider row selects of the banks, 173 encoders and 173 decoders, and
 the flip logic.
+
+Registers and frame flags
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ECC registers sit in ``hv_ecc_regs``, a unit inside ``hv_regs``, and talk
+to the stages through ``hv_ecc_if``. Each stage drives one event per advance
+(corrected, uncorrectable, fatal, and the place of the uncorrectable word it
+picked). The register file drives the armed injection. The chain only wires
+this up: every stage sees the injection's fields, only the stage named by STAGE
+sees the arm pulse, and the stages' applied pulses are ORed into one. The last
+stage is told that its record data has no reader.
+
+We register the twelve event pulses as they arrive, and in the next cycle each
+counter adds the number of stages that reported, so a counter can step by up
+to 12 at once. The capture takes the lowest reporting stage in the same cycle,
+and the interrupt sources are set from the registered pulses. The registers
+thus add two cycles to the stage's own delay and leave the stage six of the
+eight cycles that the specification allows. A counter clear also drops the
+pulses registered in the cycle of the clear, so an event in that cycle is not
+counted, as for the other counters. A capture clear keeps them, so such an
+event is captured.
+
+A write to ECC_INJECT is checked in the APB setup phase, on the write data
+merged with the stored fields under the byte strobes. The fields change only
+on an accepted write, so the word checked there is the one written in the
+access phase, and a refused write returns PSLVERR with no effect. An accepted
+write with ARM set sends one arm pulse, and the fields then stay on the
+interface until a stage reports the injection applied.
+
+The frame flags travel with the slots. The chain input carries zero flags,
+and each stage adds what its reads of the slot's words found. The syndrome
+unit ORs the flags of a frame's slots beside the syndrome weight, restarting
+on the first slot and skipping empty slots, and the egress copies the result
+into status bits 20 and 21 of the last beat. An error frame has no slots of its
+own, so both bits stay clear. Without the option ``hv_ecc_regs`` is not built,
+the four registers read zero, and the three interrupt enables are held at
+zero.
 
 Syndrome and egress
 -------------------
@@ -351,40 +388,3 @@ rule 1 skips the absent marker. Rules 5 to 7 need every rotation of the
 profile, so they are evaluated from the staging register when the profile's
 last word arrives, which comes after the last rotation word. "At least two
 present" is a small tree of gates per row and per column rather than a count.
-
-ECC registers and flags
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The ECC registers sit in ``hv_ecc_regs``, a unit inside ``hv_regs``, and talk
-to the stages through ``hv_ecc_if``. Each stage drives one event per advance
-(corrected, uncorrectable, fatal, and the place of the uncorrectable word it
-picked). The register file drives the armed injection. The chain only wires
-this up: every stage sees the injection's fields, only the stage named by STAGE
-sees the arm pulse, and the stages' applied pulses are ORed into one. The last
-stage is told that its record data has no reader.
-
-We register the twelve event pulses as they arrive, and in the next cycle each
-counter adds the number of stages that reported, so a counter can step by up
-to 12 at once. The capture takes the lowest reporting stage in the same cycle,
-and the interrupt sources are set from the registered pulses. The registers
-thus add two cycles to the stage's own delay and leave the stage six of the
-eight cycles that the specification allows. A counter clear also drops the
-pulses registered in the cycle of the clear, so an event in that cycle is not
-counted, as for the other counters. A capture clear keeps them, so such an
-event is captured.
-
-A write to ECC_INJECT is checked in the APB setup phase, on the write data
-merged with the stored fields under the byte strobes. The fields change only
-on an accepted write, so the word checked there is the one written in the
-access phase, and a refused write returns PSLVERR with no effect. An accepted
-write with ARM set sends one arm pulse, and the fields then stay on the
-interface until a stage reports the injection applied.
-
-The frame flags travel with the slots. The chain input carries zero flags,
-and each stage adds what its reads of the slot's words found. The syndrome
-unit ORs the flags of a frame's slots beside the syndrome weight, restarting
-on the first slot and skipping empty slots, and the egress copies the result
-into status bits 20 and 21 of the last beat. An error frame has no slots of its
-own, so both bits stay clear. Without the option ``hv_ecc_regs`` is not built,
-the four registers read zero, and the three interrupt enables are held at
-zero.
