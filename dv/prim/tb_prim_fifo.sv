@@ -12,9 +12,10 @@ module tb_prim_fifo;
   end
 
   // Lanes: FIFO in flops, FIFO in RAM tiled in depth, FIFO in RAM tiled in width, skid buffer,
-  // RAM in flops, RAM tiled both ways, and codeword RAMs of the narrowest and widest window banks
-  int unsigned errors[8];
-  int unsigned transfers[8];
+  // RAM in flops, RAM tiled both ways, codeword RAMs of the narrowest and widest window banks, and
+  // one of the record codeword width
+  int unsigned errors[9];
+  int unsigned transfers[9];
   bit saw_full[3];
 
   tb_fifo_lane #(
@@ -97,6 +98,17 @@ module tb_prim_fifo;
       .rst_n    (rst_n),
       .errors   (errors[7]),
       .transfers(transfers[7])
+  );
+
+  // A 57-bit word takes every position of its code, so its decoder has no unused syndromes
+  tb_ram_secded_lane #(
+      .DEPTH (19),
+      .DATA_W(57)
+  ) full_secded_lane (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .errors   (errors[8]),
+      .transfers(transfers[8])
   );
 
   // Reset at the start and once in mid-traffic
