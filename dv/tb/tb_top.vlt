@@ -3,5 +3,5 @@
 // Every stage is built once and instantiated twelve times
 hier_block -module "hv_stage"
 
-// The wrapper that Verilator writes for the stage block is not design source
-coverage_off -file "*/Vhv_stage/*"
+// The wrappers that Verilator writes for the stage blocks are not design source
+coverage_off -file "*/Vhv_stage*/*"
