@@ -164,8 +164,9 @@ GATE_CELLS := $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 GATE_PROFILES := $(GATE_BUILD)/profiles.txt
 GATE_TB = +incdir+dv/tb $(TB_SV) $(TB_DPI)
 GATE_RTL = $(MACRO_MODELS) -f $(layout.files) -f $(CHECK_LIST) $(GATE_TB)
-GATE_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) rtl/hv_pkg.sv $(GATE_CELLS) \
-  $(GATE_TOP_NETLIST) $(SYN_BUILD)/layout/hv_stage/hv_stage.v $(GATE_TB)
+GATE_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) rtl/prim/hv_prim_pkg.sv rtl/hv_pkg.sv \
+  rtl/hv_stage_pkg.sv $(GATE_CELLS) \
+  $(GATE_TOP_NETLIST) $(GATE_STAGE_NETLIST) $(GATE_TB)
 
 # The testbench sets the top's build options, which a netlist has fixed at synthesis, so the top's
 # netlist gets them back as parameters that nothing reads, at the values it was built with.
@@ -176,6 +177,14 @@ $(GATE_TOP_NETLIST): $(SYN_BUILD)/layout/$(SYN_TOP)/$(SYN_TOP).v
 	parameters=$$(printf 'parameter bit %s = 1, ' $(GATE_OPTIONS)); \
 	  sed "s/^module $(SYN_TOP)(/module $(SYN_TOP) #($${parameters%, }) (/" $< > $@
 	@grep -q '^module $(SYN_TOP) #(' $@ || { echo "no module $(SYN_TOP) in $<"; rm -f $@; exit 1; }
+
+# The top's netlist instantiates the stage with the ECC option it was built with, so the stage's
+# netlist gets that parameter back in the same way
+GATE_STAGE_NETLIST := $(GATE_BUILD)/hv_stage.v
+$(GATE_STAGE_NETLIST): $(SYN_BUILD)/layout/hv_stage/hv_stage.v
+	@mkdir -p $(@D)
+	sed "s/^module hv_stage(/module hv_stage #(parameter bit ECC_EN = 1) (/" $< > $@
+	@grep -q '^module hv_stage #(' $@ || { echo "no module hv_stage in $<"; rm -f $@; exit 1; }
 
 # Plusargs of each test
 GATE_SEED := 31
@@ -194,7 +203,7 @@ gate-test-rtl gate-xstart-rtl: gate-%-rtl: $(GATE_PROFILES)
 	@echo PASS
 
 gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_NETLISTS) \
-  $(GATE_TOP_NETLIST)
+  $(GATE_TOP_NETLIST) $(GATE_STAGE_NETLIST)
 	$(call expect_pass,timeout 3600 $(call netlist_sim_run,$(GATE_NETLIST),tb_top,$(GATE_SEED)) \
 	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-netlist.log)
 	@echo PASS

@@ -114,6 +114,8 @@ module tb_ecc_cover
 
 endmodule
 
+// A stage netlist keeps the module's name but none of the signals watched here
+`ifndef HV_NETLIST
 bind hv_stage tb_ecc_cover #(
     .ECC_EN(ECC_EN)
 ) ecc_cover (
@@ -134,3 +136,4 @@ bind hv_stage tb_ecc_cover #(
     .write_last(step_q[STEP_WRITE_TAPS].tag.last),
     .check_last(step_q[STEP_CHECK].tag.last)
 );
+`endif
