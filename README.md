@@ -34,9 +34,16 @@ frames of 32 to 4,096 slots.
   at the same rate 1 − 3/K. Three more commit rules keep the parity entries,
   two entries per column and two columns per row, and frames of irregular and
   regular profiles follow each other with no flush.
-- Build options: encoder, statistics counters, shortening, soft output (all
-  present by default). A layout build (`+define+HV_LAYOUT`) uses 48 symbols
-  per slot and a maximum memory of 31.
+- Window memory ECC: every stage keeps its window banks, its check records
+  and each slot's control fields as SECDED codewords. A single flipped bit is
+  corrected in the data the stage uses, and a double flip is detected and
+  never miscorrected. Two counters, a capture of the first uncorrectable word,
+  three interrupt sources, two bits in each frame's status and a fatal status
+  for a broken control word report them, and software can inject one or two
+  flipped bits into any stored word to test the reporting.
+- Build options: encoder, statistics counters, shortening, soft output, window
+  memory ECC (all present by default). A layout build (`+define+HV_LAYOUT`)
+  uses 48 symbols per slot and a maximum memory of 31.
 
 ## Layout
 
