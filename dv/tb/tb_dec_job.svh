@@ -15,6 +15,16 @@ class tb_dec_job extends tb_job;
   int soft_beats_seen;
   bit soft_checked;
 
+  // Window memory ECC: the status bits that an injection lets this frame carry, whether an
+  // uncorrectable word may then change its data, and the bits seen. Comparisons of a frame that
+  // may be changed wait for its status.
+  logic [DEC_USER_W-1:0] ecc_allowed;
+  bit ecc_damage_allowed;
+  bit ecc_status_known;
+  bit ecc_damaged;
+  logic [DEC_USER_W-1:0] ecc_seen;
+  string deferred[$];
+
   // Timing at llr_* and dec_out_*
   longint unsigned first_cycle;
   longint unsigned second_cycle;

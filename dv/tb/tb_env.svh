@@ -109,7 +109,7 @@ class tb_env;
     bus.dec_out_tready <= 1'b0;
     bus.soft_out_tready <= 1'b0;
     bus.enc_out_tready <= 1'b0;
-    irq_enable = IRQ_ENABLE_RESET;
+    irq_enable = irq_enable_reset();
     fork
       apb.run();
       dec_desc.run();
@@ -154,7 +154,7 @@ class tb_env;
     tb_table_reset();
     shared.active_bank = 0;
     shared.restrict_profiles = 1'b0;
-    irq_enable = IRQ_ENABLE_RESET;
+    irq_enable = irq_enable_reset();
     foreach (committed_image[b, p]) begin
       written_image[b][p]   = -1;
       committed_image[b][p] = -1;
@@ -311,7 +311,34 @@ class tb_env;
     value[BUILD_STATISTICS] = shared.has_statistics;
     value[BUILD_SHORTENING] = shared.has_shortening;
     value[BUILD_SOFT_OUTPUT] = shared.has_soft;
+    value[BUILD_ECC] = shared.has_ecc;
     return value;
+  endfunction
+
+  // Interrupt sources 9 to 11 exist only with window memory ECC
+  function logic [APB_DATA_W-1:0] irq_enable_reset();
+    return shared.has_ecc ? IRQ_ENABLE_RESET_ECC : IRQ_ENABLE_RESET;
+  endfunction
+
+  function logic [APB_DATA_W-1:0] irq_sources();
+    return shared.has_ecc ? (32'h1 << IRQ_SOURCES) - 1 : (32'h1 << IRQ_ECC_CORRECTED) - 1;
+  endfunction
+
+  // ECC registers against the expectations; without ECC they read zero and answer without error
+  task check_ecc_registers();
+    if (!shared.has_ecc) begin
+      for (int n = 0; n < 4; n++) begin
+        check_register(APB_ADDR_W'(ADDR_ECC_CORRECTED + 4 * n), '0, "ECC register without ECC");
+      end
+      return;
+    end
+    check_register(ADDR_ECC_CORRECTED, saturated(board.ecc_corrected), "ECC_CORRECTED");
+    check_register(ADDR_ECC_UNCORRECT, saturated(board.ecc_uncorrect), "ECC_UNCORRECT");
+    check_register(ADDR_ECC_CAPTURE, board.ecc_capture, "ECC_CAPTURE");
+  endtask
+
+  function logic [APB_DATA_W-1:0] saturated(longint unsigned count);
+    return count > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : count[31:0];
   endfunction
 
   // One counter, or its unmapped address in a build without statistics
@@ -863,24 +890,52 @@ class tb_env;
     cycles(64);
   endtask
 
-  // Counters and interrupt status against the predictions, then the status is cleared
+  // Counters and interrupt status against the predictions, then the status is cleared. A frame
+  // changed by an uncorrectable window or record word adds corrected counts of its own, which
+  // must lie within its symbols, and may leave DEC_UNCORRECTABLE unraised.
   task check_counters();
     logic [APB_DATA_W-1:0] data;
     logic [APB_DATA_W-1:0] expected;
+    logic [APB_DATA_W-1:0] mask;
     for (int n = 0; n < COUNTERS; n++) begin
-      expected = board.counters[n] > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : board.counters[n][31:0];
+      expected = saturated(board.counters[n]);
+      if (board.corrected_slack > 0 && shared.has_statistics &&
+          (n == COUNT_CORRECTED_ONES || n == COUNT_CORRECTED_ZEROS)) begin
+        read_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * n), data);
+        if (longint'(data) < board.counters[n] ||
+            longint'(data) > board.counters[n] + board.corrected_slack)
+          shared.error($sformatf(
+                       "%s: 0x%08h, expected 0x%08h plus at most %0d for frames changed by an uncorrectable word",
+                       counter_name(
+                           n
+                       ),
+                       data,
+                       expected,
+                       board.corrected_slack
+                       ));
+        board.counters[n] = longint'(data);
+        continue;
+      end
       check_counter(n, expected);
     end
-    check_register(ADDR_IRQ_STATUS, APB_DATA_W'(board.irq_expected), "IRQ_STATUS");
-    if (bus.irq !== |(board.irq_expected & irq_enable[IRQ_SOURCES-1:0]))
+    board.corrected_slack = 0;
+    check_ecc_registers();
+    mask = ~APB_DATA_W'(board.irq_uncertain);
+    read_register(ADDR_IRQ_STATUS, data);
+    if ((data & mask) !== (APB_DATA_W'(board.irq_expected) & mask))
       shared.error($sformatf(
-                   "irq is %b with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h",
-                   bus.irq,
+                   "IRQ_STATUS: expected 0x%03h seen 0x%03h (mask 0x%03h)",
                    board.irq_expected,
-                   irq_enable
+                   data,
+                   mask & irq_sources()
                    ));
-    write_register(ADDR_IRQ_STATUS, APB_DATA_W'(board.irq_expected));
-    board.irq_expected = '0;
+    if (bus.irq !== |(data & irq_enable))
+      shared.error(
+          $sformatf(
+          "irq is %b with IRQ_STATUS 0x%03h and IRQ_ENABLE 0x%03h", bus.irq, data, irq_enable));
+    write_register(ADDR_IRQ_STATUS, APB_DATA_W'(board.irq_expected | board.irq_uncertain));
+    board.irq_expected  = '0;
+    board.irq_uncertain = '0;
     read_register(ADDR_IRQ_STATUS, data);
     if (data !== '0) shared.error($sformatf("IRQ_STATUS 0x%03h after clearing", data));
     cycles(2);
@@ -922,6 +977,12 @@ class tb_env;
   endtask
 
   function void report();
+    if (board.ecc_damaged_frames > 0 || board.lenient_beats > 0)
+      $display(
+          "ECC: %0d frames changed by an uncorrectable word, %0d beats taken unchecked after a fatal event",
+          board.ecc_damaged_frames,
+          board.lenient_beats
+      );
     $display(
         "frames: %0d decoded (%0d uncorrectable, %0d noiseless checked against their source), %0d error frames, %0d coded",
         board.dec_frames, board.dec_uncorrectable, board.dec_exact, board.dec_error_frames,

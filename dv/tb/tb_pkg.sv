@@ -10,6 +10,10 @@ package tb_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CORRECTED = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_UNCORRECT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_CAPTURE = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ECC_INJECT = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_TABLE = 12'h800;
   localparam int unsigned BANK_BYTES = 'h400;
   localparam int unsigned PROFILE_BYTES = 'h80;
@@ -21,6 +25,7 @@ package tb_pkg;
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
+  localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET_ECC = 32'hDDE;
 
   // BUILD bits of the options
   localparam int unsigned BUILD_ENCODER = 20;
@@ -28,6 +33,7 @@ package tb_pkg;
   localparam int unsigned BUILD_SHORTENING = 22;
   localparam int unsigned BUILD_SOFT_OUTPUT = 23;
   localparam int unsigned BUILD_ABSENT_ENTRIES = 28;
+  localparam int unsigned BUILD_ECC = 29;
   localparam int unsigned MAX_WAIT_STATES = 2;
   localparam int unsigned COMMIT_LIMIT = 4096;
   localparam int unsigned REPORT_LIMIT = 40;
@@ -41,10 +47,12 @@ package tb_pkg;
   // CTRL and STATUS fields
   localparam int unsigned CTRL_COMMIT = 0;
   localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+  localparam int unsigned CTRL_CLEAR_ECC_CAPTURE = 2;
   localparam int unsigned STATUS_ACTIVE_BANK = 0;
   localparam int unsigned STATUS_COMMIT_PENDING = 1;
   localparam int unsigned STATUS_INACTIVE_LOCKED = 2;
   localparam int unsigned STATUS_COMMIT_ERROR = 3;
+  localparam int unsigned STATUS_ECC_FATAL = 4;
   localparam int unsigned STATUS_ERROR_PROFILE = 8;
   localparam int unsigned STATUS_ERROR_RULE = 12;
 
@@ -63,7 +71,7 @@ package tb_pkg;
   localparam int unsigned COUNT_CORRECTED_ZEROS = 10;
 
   // Interrupt sources
-  localparam int unsigned IRQ_SOURCES = 9;
+  localparam int unsigned IRQ_SOURCES = 12;
   localparam int unsigned IRQ_COMMIT_DONE = 0;
   localparam int unsigned IRQ_COMMIT_FAIL = 1;
   localparam int unsigned IRQ_DEC_INVALID = 2;
@@ -73,6 +81,56 @@ package tb_pkg;
   localparam int unsigned IRQ_ENC_INVALID = 6;
   localparam int unsigned IRQ_ENC_EARLY = 7;
   localparam int unsigned IRQ_ENC_MISSING = 8;
+  localparam int unsigned IRQ_ECC_CORRECTED = 9;
+  localparam int unsigned IRQ_ECC_UNCORRECTABLE = 10;
+  localparam int unsigned IRQ_ECC_FATAL = 11;
+
+  // Frame status bits of window memory ECC on dec_out_tuser
+  localparam int unsigned USER_ECC_CORRECTED = 20;
+  localparam int unsigned USER_ECC_UNCORRECTABLE = 21;
+  localparam int unsigned USER_UNCORRECTABLE = 16;
+  localparam logic [DEC_USER_W-1:0] USER_ECC_BITS = DEC_USER_W'(3) << USER_ECC_CORRECTED;
+  localparam logic [DEC_USER_W-1:0] USER_SYNDROME = (DEC_USER_W'(1) << USER_UNCORRECTABLE) |
+      (DEC_USER_W'('h7_FFFF) << 24);
+
+  // Window memory ECC: memories, ECC_INJECT and ECC_CAPTURE fields
+  localparam int unsigned MEMORY_WINDOW = 0;
+  localparam int unsigned MEMORY_RECORD = 1;
+  localparam int unsigned MEMORY_CONTROL = 2;
+  localparam int unsigned ECC_STAGES = 12;
+  localparam int unsigned INJECT_ARM = 0;
+  localparam int unsigned INJECT_DOUBLE = 1;
+  localparam int unsigned INJECT_MEMORY = 2;
+  localparam int unsigned INJECT_STAGE = 4;
+  localparam int unsigned INJECT_BANK = 8;
+  localparam int unsigned INJECT_BIT0 = 16;
+  localparam int unsigned INJECT_BIT1 = 24;
+  localparam logic [APB_DATA_W-1:0] INJECT_FIELDS = 32'h3F3F_FFFF;
+  localparam int unsigned CAPTURE_VALID = 0;
+  localparam int unsigned CAPTURE_MEMORY = 1;
+  localparam int unsigned CAPTURE_STAGE = 4;
+  localparam int unsigned CAPTURE_BANK = 8;
+  localparam int unsigned CAPTURE_ADDRESS = 16;
+  localparam int unsigned RECORD_DATA_BITS = 57;
+  localparam int unsigned CONTROL_DATA_BITS = 37;
+  localparam int unsigned POSTERIOR_BITS = 8;
+
+  // Window parts of a lane group: first lane and lanes, the same in every group
+`ifdef HV_LAYOUT
+  localparam int unsigned ECC_GROUPS = 3;
+  localparam int unsigned ECC_GROUP_PARTS = 8;
+  localparam int unsigned ECC_RECORD_WORDS = 16;
+  localparam int unsigned PART_FIRST_LANE[ECC_GROUP_PARTS] = '{0, 2, 4, 6, 8, 10, 12, 14};
+  localparam int unsigned PART_LANES[ECC_GROUP_PARTS] = '{2, 2, 2, 2, 2, 2, 2, 2};
+`else
+  localparam int unsigned ECC_GROUPS = 6;
+  localparam int unsigned ECC_GROUP_PARTS = 6;
+  localparam int unsigned ECC_RECORD_WORDS = 28;
+  localparam int unsigned PART_FIRST_LANE[ECC_GROUP_PARTS] = '{0, 6, 8, 12, 16, 18};
+  localparam int unsigned PART_LANES[ECC_GROUP_PARTS] = '{6, 2, 4, 4, 2, 6};
+`endif
+  localparam int unsigned ECC_PARTS = ECC_GROUPS * ECC_GROUP_PARTS;
+  localparam int unsigned ECC_WINDOW_BANKS = 4 * ECC_PARTS;
 
   // Job flags from the model side
   localparam int unsigned FLAG_VALID = 1;

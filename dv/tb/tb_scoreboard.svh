@@ -14,6 +14,25 @@ class tb_scoreboard;
   longint unsigned counters[COUNTERS];
   bit [IRQ_SOURCES-1:0] irq_expected;
 
+  // Sources that a frame changed by an uncorrectable word may or may not have raised, and the
+  // corrected counts that such frames may add beyond the prediction
+  bit [IRQ_SOURCES-1:0] irq_uncertain;
+  longint unsigned corrected_slack;
+
+  // Window memory ECC: expected registers, and the frames that the current injection may flag
+  longint unsigned ecc_corrected;
+  longint unsigned ecc_uncorrect;
+  logic [APB_DATA_W-1:0] ecc_capture;
+  tb_dec_job ecc_candidates[$];
+  int ecc_damaged_frames;
+  protected bit ecc_open;
+  protected logic [DEC_USER_W-1:0] ecc_open_allowed;
+  protected bit ecc_open_damage;
+
+  // After a fatal ECC event every frame is undefined until reset: beats are taken unchecked
+  bit lenient;
+  int lenient_beats;
+
   // Latency checks: off, continuous LLR input, or random LLR gaps
   typedef enum int {
     LATENCY_OFF,
@@ -71,10 +90,80 @@ class tb_scoreboard;
     coded_valid_known = 1'b0;
     foreach (counters[n]) counters[n] = 0;
     irq_expected = '0;
+    irq_uncertain = '0;
+    corrected_slack = 0;
+    ecc_corrected = 0;
+    ecc_uncorrect = 0;
+    ecc_capture = '0;
+    ecc_candidates.delete();
+    ecc_open = 1'b0;
+    lenient  = 1'b0;
+  endfunction
+
+  // From now on every frame in flight on dec_out and every new frame may carry the allowed ECC
+  // status bits, and with damage set its data may differ when it carries ECC_UNCORRECTABLE. Error
+  // frames always have both bits clear.
+  function void ecc_open_candidates(logic [DEC_USER_W-1:0] allowed, bit damage);
+    ecc_candidates.delete();
+    ecc_open = 1'b1;
+    ecc_open_allowed = allowed;
+    ecc_open_damage = damage;
+    foreach (dec_expected[n]) ecc_candidate(dec_expected[n]);
+  endfunction
+
+  function void ecc_close_candidates();
+    ecc_open = 1'b0;
+  endfunction
+
+  protected function void ecc_candidate(tb_dec_job job);
+    if (!job.valid()) return;
+    job.ecc_allowed = ecc_open_allowed;
+    job.ecc_damage_allowed = ecc_open_damage;
+    ecc_candidates.push_back(job);
+  endfunction
+
+  // Every candidate has left on both outputs
+  function bit ecc_candidates_done();
+    foreach (ecc_candidates[n]) begin
+      if (!ecc_candidates[n].checked || !ecc_candidates[n].soft_checked) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A mismatch of a frame that an uncorrectable word may have changed counts only once its status
+  // shows that it was not
+  protected function void mismatch(tb_dec_job job, string message);
+    if (!job.ecc_damage_allowed) shared.error(message);
+    else if (!job.ecc_status_known) job.deferred.push_back(message);
+    else if (!job.ecc_damaged) shared.error(message);
+  endfunction
+
+  // The frame carries ECC_UNCORRECTABLE: its data, syndrome and corrected counts are the block's own
+  protected function void ecc_settle(tb_dec_job job, logic [DEC_USER_W-1:0] user);
+    job.ecc_status_known = 1'b1;
+    job.ecc_seen = user & USER_ECC_BITS;
+    job.ecc_damaged = job.ecc_damage_allowed && user[USER_ECC_UNCORRECTABLE] === 1'b1;
+    if (job.ecc_damaged) begin
+      ecc_damaged_frames++;
+      if (job.uncorrectable()) counters[COUNT_DEC_UNCORRECT]--;
+      if (user[USER_UNCORRECTABLE] === 1'b1) begin
+        counters[COUNT_DEC_UNCORRECT]++;
+        irq_expected[IRQ_DEC_UNCORRECTABLE] = 1'b1;
+      end else if (job.uncorrectable()) begin
+        irq_uncertain[IRQ_DEC_UNCORRECTABLE] = 1'b1;
+      end
+      counters[COUNT_CORRECTED_ONES] -= job.corrected_ones;
+      counters[COUNT_CORRECTED_ZEROS] -= job.corrected_zeros;
+      corrected_slack += longint'(job.length) * SLOT_SYMBOLS;
+    end else begin
+      foreach (job.deferred[n]) shared.error(job.deferred[n]);
+    end
+    job.deferred.delete();
   endfunction
 
   function void expect_dec(tb_dec_job job);
     dec_expected.push_back(job);
+    if (ecc_open) ecc_candidate(job);
     if (shared.has_soft) soft_expected.push_back(job);
     else job.soft_checked = 1'b1;
     if (job.valid()) begin
@@ -147,10 +236,15 @@ class tb_scoreboard;
     bit [BEAT_W-1:0] source;
     bit expected_last;
     logic [DEC_USER_W-1:0] expected_user;
+    logic [DEC_USER_W-1:0] mask;
     int index;
 
     shared.last_activity = bus.cycle;
     dec_beats_taken++;
+    if (lenient) begin
+      lenient_beat(dec_expected, last, 1'b0);
+      return;
+    end
     check_lead();
     if (dec_expected.size() == 0) begin
       shared.error($sformatf("dec_out: unexpected beat, tlast %b tuser 0x%012h", last, user));
@@ -162,17 +256,26 @@ class tb_scoreboard;
     expected_last = index == job.beats - 1;
     expected_user = expected_last ? job.user : '0;
 
+    // The ECC bits that the test allows are not predicted, and a frame changed by an
+    // uncorrectable word has its own syndrome
+    mask = '1;
+    if (expected_last) begin
+      ecc_settle(job, user);
+      mask = ~job.ecc_allowed;
+      if (job.ecc_damaged) mask &= ~USER_SYNDROME;
+    end
+
     if (data !== expected)
-      shared.error($sformatf(
-                   "dec_out: %s beat %0d of %0d: data expected %h seen %h (differing bits %h)",
-                   job.describe(),
-                   index,
-                   job.beats,
-                   expected,
-                   data,
-                   expected ^ data
-                   ));
-    if (last !== expected_last || user !== expected_user) begin
+      mismatch(job, $sformatf(
+               "dec_out: %s beat %0d of %0d: data expected %h seen %h (differing bits %h)",
+               job.describe(),
+               index,
+               job.beats,
+               expected,
+               data,
+               expected ^ data
+               ));
+    if (last !== expected_last || (user & mask) !== (expected_user & mask)) begin
       string expected_status = status_text(expected_user);
       string seen_status = status_text(user);
       shared.error($sformatf(
@@ -195,18 +298,19 @@ class tb_scoreboard;
                    source
                    ));
     else if (job.exact() && data !== source)
-      shared.error($sformatf(
-                   "dec_out: %s beat %0d: noiseless frame decoded to %h, its source is %h",
-                   job.describe(),
-                   index,
-                   data,
-                   source
-                   ));
+      mismatch(job, $sformatf(
+               "dec_out: %s beat %0d: noiseless frame decoded to %h, its source is %h",
+               job.describe(),
+               index,
+               data,
+               source
+               ));
     job.beats_seen++;
 
     // The frame ends at either tlast, so that one lost beat is reported once
     if (last === 1'b1 || expected_last) begin
       void'(dec_expected.pop_front());
+      if (!expected_last) ecc_settle(job, '0);
       job.checked = 1'b1;
       if (job.valid()) dec_frames++;
       else dec_error_frames++;
@@ -217,6 +321,23 @@ class tb_scoreboard;
     end
   endfunction
 
+  // A beat taken unchecked after a fatal ECC event; a frame ends at tlast
+  protected function void lenient_beat(ref tb_dec_job queue[$], input logic last,
+                                       input bit soft_stream);
+    tb_dec_job job;
+    lenient_beats++;
+    if (queue.size() == 0) return;
+    job = queue[0];
+    if (soft_stream) job.soft_beats_seen++;
+    else job.beats_seen++;
+    if (last !== 1'b1) return;
+    void'(queue.pop_front());
+    if (soft_stream) job.soft_checked = 1'b1;
+    else job.checked = 1'b1;
+    job.deferred.delete();
+    job.release_model();
+  endfunction
+
   // Beats that one decoder output has delivered ahead of the other
   function longint unsigned lead();
     return dec_beats_taken > soft_beats_taken ? dec_beats_taken - soft_beats_taken :
@@ -225,7 +346,7 @@ class tb_scoreboard;
 
   // Each output FIFO holds 16 beats, so one stream can never be more than 16 beats ahead
   protected function void check_lead();
-    if (!shared.has_soft) return;
+    if (!shared.has_soft || lenient) return;
     if (lead() > most_lead) most_lead = lead();
     if (lead() > longint'(SOFT_FIFO_DEPTH))
       shared.error($sformatf(
@@ -245,6 +366,10 @@ class tb_scoreboard;
 
     shared.last_activity = bus.cycle;
     soft_beats_taken++;
+    if (lenient) begin
+      lenient_beat(soft_expected, last, 1'b1);
+      return;
+    end
     check_lead();
     if (soft_expected.size() == 0) begin
       shared.error($sformatf("soft_out: unexpected beat, tlast %b", last));
@@ -256,16 +381,16 @@ class tb_scoreboard;
     expected_last = index == job.beats - 1;
 
     if (data !== expected)
-      shared.error($sformatf(
-                   "soft_out: %s SHIFT %0d beat %0d of %0d: data expected %h seen %h (differing bits %h)",
-                   job.describe(),
-                   job.shift,
-                   index,
-                   job.beats,
-                   expected,
-                   data,
-                   expected ^ data
-                   ));
+      mismatch(job, $sformatf(
+               "soft_out: %s SHIFT %0d beat %0d of %0d: data expected %h seen %h (differing bits %h)",
+               job.describe(),
+               job.shift,
+               index,
+               job.beats,
+               expected,
+               data,
+               expected ^ data
+               ));
     if (last !== expected_last)
       shared.error($sformatf(
                    "soft_out: %s beat %0d of %0d: tlast expected %b seen %b",
@@ -286,17 +411,17 @@ class tb_scoreboard;
   endfunction
 
   function string status_text(logic [DEC_USER_W-1:0] user);
-    dec_status_t status;
-    status = user;
     return $sformatf(
-        "{tag %0d, uncorrectable %b, invalid %b, early %b, missing %b, weight %0d%s}",
-        status.tag,
-        status.uncorrectable,
-        status.desc_invalid,
-        status.tlast_early,
-        status.tlast_missing,
-        status.syndrome_weight,
-        status.reserved_low != 0 || status.reserved_high != 0 ? ", reserved set" : ""
+        "{tag %0d, uncorrectable %b, invalid %b, early %b, missing %b, ECC corrected %b, ECC uncorrectable %b, weight %0d%s}",
+        user[15:0],
+        user[USER_UNCORRECTABLE],
+        user[17],
+        user[18],
+        user[19],
+        user[USER_ECC_CORRECTED],
+        user[USER_ECC_UNCORRECTABLE],
+        user[42:24],
+        user[23:22] != 0 || user[47:43] != 0 ? ", reserved set" : ""
     );
   endfunction
 

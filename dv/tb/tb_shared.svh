@@ -16,6 +16,7 @@ class tb_shared;
   bit has_statistics = 1'b1;
   bit has_shortening = 1'b1;
   bit has_soft = 1'b1;
+  bit has_ecc = 1'b1;
 
   longint unsigned last_activity;
   int errors;

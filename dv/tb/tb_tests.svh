@@ -14,6 +14,7 @@ class tb_tests;
   bit has_statistics = 1'b1;
   bit has_shortening = 1'b1;
   bit has_soft = 1'b1;
+  bit has_ecc = 1'b1;
 
   function new(virtual tb_fec_if bus);
     this.bus = bus;
@@ -22,6 +23,7 @@ class tb_tests;
   task run();
     longint unsigned seed;
     string profiles;
+    bit known;
     seed = 1;
     if (!$value$plusargs("test=%s", name)) name = "";
     void'($value$plusargs("seed=%d", seed));
@@ -36,8 +38,9 @@ class tb_tests;
     env.shared.has_statistics = has_statistics;
     env.shared.has_shortening = has_shortening;
     env.shared.has_soft = has_soft;
-    $display("options: encoder %0b, statistics %0b, shortening %0b, soft output %0b", has_encoder,
-             has_statistics, has_shortening, has_soft);
+    env.shared.has_ecc = has_ecc;
+    $display("options: encoder %0b, statistics %0b, shortening %0b, soft output %0b, ECC %0b",
+             has_encoder, has_statistics, has_shortening, has_soft, has_ecc);
     if (longest >= 200) env.longest_frame = longest;
     random = env.random.split();
     if (!env.load_images(profiles)) begin
@@ -65,12 +68,20 @@ class tb_tests;
       "soft_hold": test_soft_hold();
       "soft_reset": test_soft_reset();
       default: begin
-        env.shared.error($sformatf("unknown test '%s'", name));
-        env.report();
-        return;
+        run_more(name, known);
+        if (!known) begin
+          env.shared.error($sformatf("unknown test '%s'", name));
+          env.report();
+          return;
+        end
       end
     endcase
     env.finish();
+  endtask
+
+  // Tests of a derived class
+  virtual task run_more(string test, output bit known);
+    known = 1'b0;
   endtask
 
   // Helpers
@@ -192,11 +203,22 @@ class tb_tests;
   task test_registers();
     logic [APB_DATA_W-1:0] data;
     logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] enable_reset;
     logic [3:0] strobe;
     int entries[PROFILES];
-    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h018, 12'h01C, 12'h04C, 12'h050, 12'h100, 12'h7FC};
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{
+        12'h018,
+        12'h01C,
+        12'h04C,
+        12'h050,
+        12'h05C,
+        12'h070,
+        12'h100,
+        12'h7FC
+    };
 
     // Reset values
+    enable_reset = env.irq_enable_reset();
     env.check_register(ADDR_ID, ID_VALUE, "ID");
     env.check_register(ADDR_BUILD, env.build_value(), "BUILD");
     env.check_register(ADDR_BUILD, 32'h1 << BUILD_ABSENT_ENTRIES, "BUILD absent entries",
@@ -204,8 +226,10 @@ class tb_tests;
     env.check_register(ADDR_CTRL, '0, "CTRL");
     env.check_register(ADDR_STATUS, '0, "STATUS");
     env.check_register(ADDR_IRQ_STATUS, '0, "IRQ_STATUS");
-    env.check_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, "IRQ_ENABLE");
+    env.check_register(ADDR_IRQ_ENABLE, enable_reset, "IRQ_ENABLE");
     for (int n = 0; n < COUNTERS; n++) env.check_counter(n, '0);
+    env.check_ecc_registers();
+    if (env.shared.has_ecc) env.check_register(ADDR_ECC_INJECT, '0, "ECC_INJECT");
 
     // Unmapped addresses
     foreach (unmapped[n]) begin
@@ -220,18 +244,27 @@ class tb_tests;
     env.write_register(ADDR_BUILD, '0);
     env.write_register(ADDR_STATUS, '1);
     env.write_register(ADDR_COUNTERS, '1, 4'hf, !env.shared.has_statistics);
+    env.write_register(ADDR_ECC_CORRECTED, '1);
+    env.write_register(ADDR_ECC_UNCORRECT, '1);
+    env.write_register(ADDR_ECC_CAPTURE, '1);
     env.check_register(ADDR_ID, ID_VALUE, "ID after a write");
     env.check_register(ADDR_BUILD, env.build_value(), "BUILD after a write");
     env.check_register(ADDR_STATUS, '0, "STATUS after a write");
     env.check_counter(COUNT_DEC_FRAMES, '0);
+    env.check_ecc_registers();
 
-    // IRQ_ENABLE byte strobes
+    // IRQ_ENABLE byte strobes; without ECC, sources 9 to 11 do not exist and read 0
     env.write_register(ADDR_IRQ_ENABLE, 32'h0000_00FF, 4'b0001);
-    env.check_register(ADDR_IRQ_ENABLE, 32'h0000_01FF, "IRQ_ENABLE, low byte written");
+    env.check_register(ADDR_IRQ_ENABLE, enable_reset | 32'hFF, "IRQ_ENABLE, low byte written");
     env.write_register(ADDR_IRQ_ENABLE, 32'h0000_0000, 4'b0010);
     env.check_register(ADDR_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE, second byte written");
-    env.write_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET);
-    env.check_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET, "IRQ_ENABLE restored");
+    env.write_register(ADDR_IRQ_ENABLE, 32'h0000_0FFF);
+    env.check_register(ADDR_IRQ_ENABLE, env.irq_sources(), "IRQ_ENABLE, every source enabled",
+                       32'h0000_0FFF);
+    env.write_register(ADDR_IRQ_ENABLE, enable_reset);
+    env.check_register(ADDR_IRQ_ENABLE, enable_reset, "IRQ_ENABLE restored");
+
+    ecc_registers();
 
     // The active bank refuses writes
     value = APB_DATA_W'(random.next());
@@ -273,8 +306,8 @@ class tb_tests;
     // irq follows IRQ_ENABLE
     env.check_register(ADDR_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE, "IRQ_STATUS after a commit");
     if (bus.irq !== 1'b0) env.shared.error("irq high for a disabled source");
-    env.write_register(ADDR_IRQ_ENABLE, IRQ_ENABLE_RESET | (32'h1 << IRQ_COMMIT_DONE));
-    env.irq_enable = IRQ_ENABLE_RESET | (32'h1 << IRQ_COMMIT_DONE);
+    env.write_register(ADDR_IRQ_ENABLE, enable_reset | (32'h1 << IRQ_COMMIT_DONE));
+    env.irq_enable = enable_reset | (32'h1 << IRQ_COMMIT_DONE);
     env.cycles(2);
     if (bus.irq !== 1'b1) env.shared.error("irq low for an enabled source");
     env.check_counters();
@@ -292,6 +325,149 @@ class tb_tests;
     foreach (env.board.counters[n]) env.board.counters[n] = 0;
     env.check_counters();
   endtask
+
+  // ECC_INJECT reads back its fields and refuses a place that does not exist or a write while
+  // armed; reset clears an injection not yet applied. Without ECC the four registers read zero
+  // and ignore writes without error.
+  task ecc_registers();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] kept;
+    int memory;
+    if (!env.shared.has_ecc) begin
+      for (int n = 0; n < 4; n++) begin
+        value = APB_DATA_W'(random.next()) | 32'h1;
+        env.write_register(APB_ADDR_W'(ADDR_ECC_CORRECTED + 4 * n), value);
+      end
+      env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
+      env.check_register(ADDR_CTRL, '0, "CTRL after CLEAR_ECC_CAPTURE");
+      env.check_ecc_registers();
+      env.check_register(ADDR_STATUS, '0, "STATUS without ECC");
+      return;
+    end
+
+    // Fields as written, with ARM clear
+    for (int n = 0; n < 8; n++) begin
+      value = inject_value(
+          n % 3,
+          random.below(
+              ECC_STAGES
+          ),
+          -1,
+          random.below(
+              64
+          ),
+          random.below(
+              64
+          ),
+          random.chance(
+              50
+          ),
+          1'b0
+      );
+      env.write_register(ADDR_ECC_INJECT, value);
+      env.check_register(ADDR_ECC_INJECT, value, "ECC_INJECT read back", INJECT_FIELDS);
+    end
+    kept = value;
+    value = inject_value(
+        MEMORY_CONTROL,
+        random.below(
+            ECC_STAGES
+        ),
+        0,
+        random.below(
+            64
+        ),
+        random.below(
+            64
+        ),
+        random.chance(
+            50
+        ),
+        1'b0
+    );
+    env.write_register(ADDR_ECC_INJECT, value, 4'b1110);
+    kept = {value[31:8], kept[7:0]};
+    env.check_register(ADDR_ECC_INJECT, kept, "ECC_INJECT after a write of bytes 1 to 3",
+                       INJECT_FIELDS);
+
+    // Refused places, armed or not
+    for (int n = 0; n < 12; n++) begin
+      memory = random.below(3);
+      value = inject_value(
+          memory,
+          random.below(
+              ECC_STAGES
+          ),
+          -1,
+          random.below(
+              64
+          ),
+          random.below(
+              64
+          ),
+          random.chance(
+              50
+          ),
+          random.chance(
+              50)
+      );
+      case (n % 4)
+        0: value[INJECT_STAGE+:4] = 4'(random.between(ECC_STAGES, 15));
+        1: value[INJECT_MEMORY+:2] = 2'd3;
+        default: value[INJECT_BANK+:8] = 8'(random.between(ecc_banks(memory), 255));
+      endcase
+      env.write_register(ADDR_ECC_INJECT, value, 4'hf, 1'b1);
+      env.check_register(ADDR_ECC_INJECT, kept, "ECC_INJECT after a refused write", INJECT_FIELDS);
+    end
+    env.check_register(ADDR_CTRL, '0, "CTRL");
+
+    // Armed with no frame to take it: bits beyond every window word flip nothing, and the
+    // injection waits. Every write is refused while ARM reads 1.
+    value =
+        inject_value(MEMORY_WINDOW, random.below(ECC_STAGES), -1, 63, 63, random.chance(50), 1'b1);
+    env.write_register(ADDR_ECC_INJECT, value);
+    env.check_register(ADDR_ECC_INJECT, value, "ECC_INJECT armed", INJECT_FIELDS);
+    env.cycles(200);
+    env.check_register(ADDR_ECC_INJECT, value, "ECC_INJECT armed with no frame", INJECT_FIELDS);
+    env.write_register(ADDR_ECC_INJECT, value & ~32'h1, 4'hf, 1'b1);
+    env.write_register(ADDR_ECC_INJECT, inject_value(MEMORY_RECORD, 0, 0, 0, 0, 1'b0, 1'b1), 4'hf,
+                       1'b1);
+    env.check_register(ADDR_ECC_INJECT, value, "ECC_INJECT after writes while armed",
+                       INJECT_FIELDS);
+    env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
+    env.check_register(ADDR_CTRL, '0, "CTRL after CLEAR_ECC_CAPTURE");
+    env.check_ecc_registers();
+
+    // Reset clears it
+    env.reset(random.between(1, 12), 1'b0);
+    env.check_register(ADDR_ECC_INJECT, '0, "ECC_INJECT after reset");
+    env.check_ecc_registers();
+    env.check_register(ADDR_STATUS, '0, "STATUS after reset");
+  endtask
+
+  // Window memory ECC places: window banks, record codewords and the one control codeword
+  function int ecc_banks(int memory);
+    case (memory)
+      MEMORY_WINDOW: return ECC_WINDOW_BANKS;
+      MEMORY_RECORD: return ECC_RECORD_WORDS;
+      default: return 1;
+    endcase
+  endfunction
+
+  // ECC_INJECT of a place; bank -1 draws one
+  function logic [APB_DATA_W-1:0] inject_value(int memory, int stage, int bank, int bit0, int bit1,
+                                               bit double_flip, bit arm);
+    logic [APB_DATA_W-1:0] value = '0;
+    if (bank < 0) bank = random.below(ecc_banks(memory));
+    value[INJECT_ARM] = arm;
+    value[INJECT_DOUBLE] = double_flip;
+    value[INJECT_MEMORY+:2] = 2'(memory);
+    value[INJECT_STAGE+:4] = 4'(stage);
+    value[INJECT_BANK+:8] = 8'(bank);
+    value[INJECT_BIT0+:6] = 6'(bit0);
+    value[INJECT_BIT1+:6] = 6'(bit1);
+    return value;
+  endfunction
 
   // With no profile enabled every descriptor is invalid
   function tb_dec_job invalid_dec();

@@ -6,7 +6,8 @@ module tb_top
     parameter bit ENCODER_EN = 1'b1,
     parameter bit STATS_EN = 1'b1,
     parameter bit SHORTENING_EN = 1'b1,
-    parameter bit SOFT_EN = 1'b1
+    parameter bit SOFT_EN = 1'b1,
+    parameter bit ECC_EN = 1'b1
 );
 
   // The classes live in this module rather than in tb_pkg because the hierarchical Verilator build
@@ -187,6 +188,7 @@ module tb_top
     tests.has_statistics = STATS_EN;
     tests.has_shortening = SHORTENING_EN;
     tests.has_soft = SOFT_EN;
+    tests.has_ecc = ECC_EN;
     tests.run();
     $finish;
   end
