@@ -1305,6 +1305,14 @@ class tb_tests;
     else $display("control outputs known in each of %0d cycles after reset", count);
     env.check_register(ADDR_ID, ID_VALUE, "ID");
     env.check_register(ADDR_STATUS, '0, "STATUS");
+
+    // The first exits of each stage read window and record words not written since reset, which
+    // never count, so frames through every stage carry neither ECC status bit and the ECC
+    // registers stay clear
+    env.check_ecc_registers();
+    env.setup_tables(2);
+    for (int n = 0; n < 4; n++) env.submit_dec(good_dec(-1, SIZE_BEATS));
+    env.drain();
   endtask
 
   // Input utilization with back-to-back 256-slot frames of random profiles
