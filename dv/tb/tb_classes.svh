@@ -16,3 +16,4 @@
 `include "tb_enc_monitor.svh"
 `include "tb_env.svh"
 `include "tb_tests.svh"
+`include "tb_ecc_tests.svh"

@@ -150,6 +150,7 @@ class tb_coverage;
     add_point("soft_streams_8_beats_apart");
     add_point("soft_held_until_credit_stop");
     add_point("soft_tlast_with_dec_tlast");
+    add_point("ecc_fatal");
   endfunction
 
   protected function void count_frame();
@@ -565,6 +566,9 @@ class tb_coverage;
       commit_old_bank = shared.active_bank;
       commit_cycle = bus.cycle;
     end
+
+    if (bus.pwrite === 1'b0 && address == ADDR_STATUS && bus.prdata[STATUS_ECC_FATAL] === 1'b1)
+      hit("ecc_fatal");
 
     if (bus.pwrite !== 1'b0 || address != ADDR_STATUS || commit_state == 0) return;
     status = bus.prdata;

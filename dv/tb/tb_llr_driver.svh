@@ -12,6 +12,10 @@ class tb_llr_driver;
   longint unsigned first_accept;
   longint unsigned last_accept;
 
+  // One slot of one frame can be held back, which stops the decoder inside that frame
+  protected tb_dec_job hold_job;
+  protected int hold_slot;
+
   function new(virtual tb_fec_if bus, tb_shared shared, tb_random random);
     this.bus = bus;
     this.shared = shared;
@@ -29,6 +33,32 @@ class tb_llr_driver;
 
   function int waiting();
     return queue.size() + (current != null ? 1 : 0);
+  endfunction
+
+  // The frame being sent, or the next one
+  function tb_dec_job sending();
+    if (current != null) return current;
+    return queue.size() > 0 ? queue[0] : null;
+  endfunction
+
+  // Slots of a frame already offered or sent
+  function int slots_started(tb_dec_job job);
+    if (job != current) return 0;
+    return presenting ? slot + 1 : slot;
+  endfunction
+
+  function void hold(tb_dec_job job, int index);
+    hold_job  = job;
+    hold_slot = index;
+  endfunction
+
+  function void release_hold();
+    hold_job = null;
+  endfunction
+
+  // The held slot is next and not offered
+  function bit holding();
+    return hold_job != null && current == hold_job && slot == hold_slot && !presenting;
   endfunction
 
   function void clear_measurement();
@@ -64,6 +94,7 @@ class tb_llr_driver;
       queue.delete();
       current = null;
       presenting = 1'b0;
+      hold_job = null;
     end
 
     // Next slot
@@ -72,7 +103,7 @@ class tb_llr_driver;
         current = queue.pop_front();
         slot = 0;
       end
-      if (current != null && !stall.idle()) begin
+      if (current != null && !(current == hold_job && slot == hold_slot) && !stall.idle()) begin
         tb_dec_slot(current.id, slot, data, last);
         bus.llr_tdata <= data;
         bus.llr_tlast <= last;

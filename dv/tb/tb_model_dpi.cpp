@@ -3,6 +3,7 @@
 #include "svdpi.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -552,6 +553,63 @@ int tb_image_reshift(int image, int shift) {
 }
 
 int tb_image_shift_chosen(int image) { return images.at(size_t(image)).shift_chosen; }
+
+// New image: a copy with M = MAX_MEMORY + 1 and every nonzero delay above 31, so that no tap of a
+// 32-slot frame reads a slot of its own frame, or -1 when the build's memory is too small. Each
+// column takes three of the delays 0, 33, 46 and 59, one per residue class mod 4.
+int tb_image_far(int image) {
+  const int far[HV_ROWS] = {33, 46, 59};
+  Image trial = images.at(size_t(image));
+  int columns = image_columns(trial.words);
+  if (!columns_supported(columns) || build.max_memory < far[HV_ROWS - 1]) return -1;
+  trial.words[0] = (trial.words[0] & ~(0x7fu << 8)) | (uint32_t(build.max_memory + 1) << 8);
+  for (int k = 0; k < columns; k++) {
+    for (int j = 0; j < HV_ROWS; j++) {
+      int delay = k == parity_column(columns, j) ? 0 : far[(j + k) % HV_ROWS];
+      int byte = 4 + HV_MAX_COLUMNS * j + k;
+      uint32_t &word = trial.words[byte / 4];
+      word = (word & ~(0xffu << (8 * (byte % 4)))) | (uint32_t(delay) << (8 * (byte % 4)));
+    }
+  }
+  hv_profile check;
+  if (hv_profile_from_words(&build, trial.words, &check) != 0) return -1;
+  trial.name += "_far";
+  images.push_back(trial);
+  return int(images.size()) - 1;
+}
+
+// Smallest nonzero delay in use of a column, negated when its entry is absent, or 0 when the
+// column has none
+int tb_image_nearest(int image, int column) {
+  hv_profile profile;
+  if (hv_profile_from_words(&build, images.at(size_t(image)).words, &profile) != 0) return 0;
+  int nearest = 0;
+  for (int j = 0; j < HV_ROWS; j++) {
+    int delay = profile.delay[j][column];
+    if (delay == 0 || (nearest != 0 && delay >= std::abs(nearest))) continue;
+    nearest = entry_absent(profile, j, column) ? -delay : delay;
+  }
+  return nearest;
+}
+
+// New image: a copy with the entry of the smallest nonzero delay of a column left out, or -1 when
+// the copy breaks a rule
+int tb_image_leave_nearest(int image, int column) {
+  hv_profile profile;
+  Image trial = images.at(size_t(image));
+  if (hv_profile_from_words(&build, trial.words, &profile) != 0) return -1;
+  int row = -1;
+  for (int j = 0; j < HV_ROWS; j++) {
+    int delay = profile.delay[j][column];
+    if (delay != 0 && (row < 0 || delay < profile.delay[row][column])) row = j;
+  }
+  if (row < 0) return -1;
+  set_rotation_field(trial.words, row, column, kAbsent);
+  if (hv_profile_from_words(&build, trial.words, &profile) != 0) return -1;
+  trial.name += "_gap" + std::to_string(column);
+  images.push_back(trial);
+  return int(images.size()) - 1;
+}
 
 // Table banks as written over APB, and their committed profiles
 

@@ -202,6 +202,15 @@ package tb_pkg;
     input int shift
   );
   import "DPI-C" function int tb_image_shift_chosen(input int image);
+  import "DPI-C" function int tb_image_far(input int image);
+  import "DPI-C" function int tb_image_nearest(
+    input int image,
+    input int column
+  );
+  import "DPI-C" function int tb_image_leave_nearest(
+    input int image,
+    input int column
+  );
   import "DPI-C" function void tb_model_shortening(input int enabled);
 
   import "DPI-C" function void tb_table_write(

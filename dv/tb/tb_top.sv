@@ -182,7 +182,7 @@ module tb_top
   endfunction
 
   initial begin
-    tb_tests tests;
+    tb_ecc_tests tests;
     tests = new(bus);
     tests.has_encoder = ENCODER_EN;
     tests.has_statistics = STATS_EN;
