@@ -17,10 +17,15 @@ COVERAGE_RTL := $(filter-out rtl/check/% rtl/prim/macro/%,$(sort $(shell find rt
 COVERAGE_NO_DATA = model profiles tb_sim_% $(TB_NO_COVERAGE)
 
 # The top-level runs count the test plan's cover points themselves and print them in their logs.
-# The record-queue point is printed only when a stage reaches it.
+# The record-queue point and the ECC points of the bound modules are printed only when a stage
+# reaches them, and the full-size runs alone reach the window words of 32 and 48 bits.
 COVERAGE_LOGS = $(foreach build,$(TB_BUILDS),$(foreach run,$(TB_RUNS_$(build)), \
   $(BUILD)/$(tb.$(build).prefix)$(call run_test,$(run))/$(call run_seed,$(run)).log))
-COVERAGE_EXPECTED := most_records_held
+COVERAGE_EXPECTED := most_records_held \
+  ecc_corrected_window16 ecc_corrected_window32 ecc_corrected_window48 ecc_corrected_record \
+  ecc_corrected_control ecc_uncorrectable_window16 ecc_uncorrectable_window32 \
+  ecc_uncorrectable_window48 ecc_uncorrectable_record ecc_uncorrectable_control \
+  ecc_inject_stalled ecc_inject_last_slot
 COVERAGE_TESTS = $(sort $(filter-out $(COVERAGE_NO_DATA),$(TESTS)))
 
 .PHONY: coverage
