@@ -516,7 +516,9 @@ class tb_ecc_tests extends tb_tests;
   endtask
 
   // The last LLR slot of a frame is held back until the injection into stage 0 is armed, so that
-  // the next record and control writes of that stage are the last slot's
+  // the next record and control writes of that stage are the last slot's. A window bank may have
+  // no later write of that frame, so traffic resumes before that injection is applied, and any
+  // candidate may own its word.
   protected task last_slot_cases();
     int memories[3] = '{MEMORY_CONTROL, MEMORY_RECORD, MEMORY_WINDOW};
     tb_dec_job job;
@@ -533,8 +535,9 @@ class tb_ecc_tests extends tb_tests;
       arm(place);
       check_still_armed(place);
       env.llr.release_hold();
+      traffic_paused = place.memory == MEMORY_WINDOW ? 1'b0 : 1'b1;
       wait_applied(place);
-      check_injection(place, ARM_INPUT_STALL, job);
+      check_injection(place, ARM_INPUT_STALL, place.memory == MEMORY_WINDOW ? null : job);
     end
     traffic_paused = 1'b0;
   endtask
