@@ -29,7 +29,7 @@ layout.files := rtl/hv_fec_layout.f
 layout.top := hv_fec_top
 options_off.files := rtl/hv_fec.f
 options_off.top := hv_fec_top
-options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0
+options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0 ECC_EN=0
 SHIPPED_BUILDS := full layout options_off
 $(foreach build,$(SHIPPED_BUILDS),$(eval $(build).checks := $(TOP_CHECK_LIST)))
 
@@ -42,8 +42,10 @@ prim_fifo_wide.params := DEPTH=50 WIDTH=100
 prim_ram.top := hv_ram_1r1w
 prim_ram_window.top := hv_ram_1r1w
 prim_ram_window.params := DEPTH=19 WIDTH=768
+prim_ram_secded.top := hv_ram_1r1w_secded
+prim_ram_secded.params := DEPTH=19 DATA_W=48
 prim_skid.top := hv_skid_buf
-PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window prim_skid
+PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window prim_ram_secded prim_skid
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 

@@ -1,5 +1,5 @@
-# Formal proofs of the primitives, the register file, the egress, the descriptor queues, the stage's
-# record queue and the decoder front end, and the checks of their SVA twins
+# Formal proofs of the primitives, the SECDED code, the register file, the egress, the descriptor
+# queues, the stage's record queue and the decoder front end, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -10,8 +10,9 @@ FORMAL_EGRESS := egress_credit egress_credit_hard egress_lead egress_order egres
   egress_frame_ends egress_frame_ends_hard egress_beats egress_bits
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_SCHED := sched_order sched_slots sched_advance
+FORMAL_SECDED := secded_16 secded_32 secded_48 secded_57 secded_37
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps
+  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps $(FORMAL_SECDED)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -21,6 +22,7 @@ $(foreach proof,$(FORMAL_RECORD_QUEUE),$(eval $(proof).sby := dv/formal/hv_recor
 ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
 $(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.sby))
 desc_queue_stamps.sby := dv/formal/hv_desc_queue.sby
+$(foreach proof,$(FORMAL_SECDED),$(eval $(proof).sby := dv/formal/hv_secded.sby))
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
@@ -76,8 +78,10 @@ FORMAL_DESC_QUEUE_TWINS := rtl/check/hv_desc_queue_formal_checker.sv \
   rtl/check/hv_desc_queue_formal_binds.sv
 FORMAL_SCHED_TWINS := rtl/check/hv_frame_sched_formal_checker.sv \
   rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS) $(FORMAL_DESC_QUEUE_TWINS)
+# The SECDED twin is instantiated in its own testbench, which draws the data and the flips
+FORMAL_SECDED_TWINS := rtl/check/hv_secded_formal_checker.sv
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
-  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS)
+  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS) $(FORMAL_SECDED_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
 # stay out of these builds
 FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
@@ -85,7 +89,8 @@ FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_check
 FORMAL_CHECKS := $(MACRO_MODELS) -f $(PRIM_LIST) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
 # The lint wrappers' lists bring the primitives themselves
 FORMAL_WRAPPER_CHECKS := $(MACRO_MODELS) $(FORMAL_PRIM_CHECKERS) $(FORMAL_PRIM_TWINS)
-FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
+FORMAL_REGS_CHECKS := rtl/check/hv_regs_checker.sv rtl/check/hv_ecc_regs_checker.sv \
+  rtl/check/hv_regs_binds.sv $(FORMAL_REGS_TWINS)
 FORMAL_BACK_CHECKS := rtl/check/hv_syndrome_checker.sv rtl/check/hv_egress_checker.sv \
   rtl/check/hv_back_binds.sv $(FORMAL_EGRESS_TWINS)
 FORMAL_ENC_CHECKS := rtl/check/hv_encoder_checker.sv rtl/check/hv_encoder_binds.sv $(FORMAL_ENC_TWINS) \
@@ -106,6 +111,9 @@ FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
 FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
 FORMAL_SCHED_SOURCES := $(SCHED_SOURCES) $(FORMAL_SCHED_TWINS)
+FORMAL_SECDED_SOURCES := rtl/prim/hv_prim_pkg.sv \
+  rtl/prim/hv_secded_encode.sv rtl/prim/hv_secded_decode.sv dv/prim/tb_prim_pkg.sv \
+  $(FORMAL_SECDED_TWINS) dv/formal/tb_secded_lane.sv dv/formal/tb_secded.sv
 # The stage testbench with the record queue twin, built by blocks like its own test
 FORMAL_STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(FORMAL_QUEUE_TWINS) \
   -f dv/stage/tb_stage.f
@@ -125,6 +133,9 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	$(VERILATOR) --lint-only -Wall --quiet --top-module hv_skid_buf $(LINT_WAIVERS) \
 	  $(FORMAL_CHECKS)
 	$(SLANG) $(SLANG_FLAGS) --top hv_skid_buf $(FORMAL_CHECKS)
+	$(VERILATOR) --lint-only -Wall --quiet --timing --top-module tb_secded $(LINT_WAIVERS) \
+	  $(FORMAL_SECDED_SOURCES)
+	$(SLANG) $(SLANG_FLAGS) --top tb_secded $(filter-out %.vlt,$(FORMAL_SECDED_SOURCES))
 	for define in "" +define+HV_LAYOUT; do \
 	  for soft in 1 0; do \
 	    $(VERILATOR) --lint-only -Wall --quiet $$define -GSOFT_EN=$$soft --top-module back_lint_top \
@@ -157,6 +168,7 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	  > $(FORMAL_SVA_DIR)/sched-slang.log 2>&1 || true
 	! grep -A2 -E '_formal_[a-z]+\.sv:[0-9]+' $(FORMAL_SVA_DIR)/sched-slang.log
 	$(call formal_sva_run,prim,$(FORMAL_PRIM_SOURCES),tb_prim_fifo,,,)
+	$(call formal_sva_run,secded,$(FORMAL_SECDED_SOURCES),tb_secded,,,)
 	$(call formal_sva_run,regs,$(FORMAL_REGS_SOURCES),tb_regs,,,)
 	@printf '%s\n' $(BACK_PROFILES_FULL) > $(FORMAL_SVA_DIR)/profiles-full.txt
 	@printf '%s\n' $(BACK_PROFILES_LAYOUT) > $(FORMAL_SVA_DIR)/profiles-layout.txt

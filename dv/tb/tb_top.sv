@@ -22,7 +22,8 @@ module tb_top
       .ENCODER_EN(ENCODER_EN),
       .STATS_EN(STATS_EN),
       .SHORTENING_EN(SHORTENING_EN),
-      .SOFT_EN(SOFT_EN)
+      .SOFT_EN(SOFT_EN),
+      .ECC_EN(ECC_EN)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),

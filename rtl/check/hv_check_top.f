@@ -3,8 +3,10 @@ rtl/check/hv_cn_array_checker.sv
 rtl/check/hv_window_mem_checker.sv
 rtl/check/hv_record_queue_checker.sv
 rtl/check/hv_stage_checker.sv
+rtl/check/hv_stage_ecc_checker.sv
 rtl/check/hv_stage_binds.sv
 rtl/check/hv_regs_checker.sv
+rtl/check/hv_ecc_regs_checker.sv
 rtl/check/hv_regs_binds.sv
 rtl/check/hv_frame_sched_checker.sv
 rtl/check/hv_llr_ingress_checker.sv

@@ -44,10 +44,17 @@ module hv_secded_decode
     end
   end
 
-  assign odd   = ^codeword;
+  assign odd = ^codeword;
 
-  // Positions above the last data bit exist only as check bits
-  assign known = syndrome <= LAST_POSITION || $onehot0(syndrome);
+  // Positions above the last data bit exist only as check bits. With every position taken by a
+  // data or check bit the comparison would be constant, which lint refuses.
+  // The one-hot test is written out, because $onehot0 gives two states and would turn a word
+  // that is not known into a known flag.
+  if (LAST_POSITION == '1) begin : g_every_position
+    assign known = 1'b1;
+  end else begin : g_some_positions
+    assign known = syndrome <= LAST_POSITION || (syndrome & (syndrome - 1'b1)) == '0;
+  end
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
