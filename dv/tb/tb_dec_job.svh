@@ -25,7 +25,8 @@ class tb_dec_job extends tb_job;
   logic [DEC_USER_W-1:0] ecc_seen;
   string deferred[$];
 
-  // Timing at llr_* and dec_out_*
+  // Timing at llr_* and dec_out_*, and whether a slot has been accepted
+  bit entered;
   longint unsigned first_cycle;
   longint unsigned second_cycle;
   longint unsigned previous_cycle;

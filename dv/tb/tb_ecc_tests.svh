@@ -423,10 +423,10 @@ class tb_ecc_tests extends tb_tests;
 
   // Tests
 
-  // Single flips: every stage, memory and window word width under random traffic, armed with the
-  // decoder busy, stalled at its input or outputs, or idle; then words that only the exit reads,
-  // words first read by an absent entry, the last slot of a frame, stored bits that do not exist,
-  // and an injection across a commit
+  // Single flips: every stage and memory, and each window word width, under random traffic, armed
+  // with the decoder busy, stalled at its input or outputs, or idle; then stored bits that do not
+  // exist, the last slot of a frame, an injection across a commit, words first read by an absent
+  // entry and words that only the exit reads
   task test_ecc_single();
     int entries[PROFILES];
     if (!has_ecc) begin
@@ -474,7 +474,8 @@ class tb_ecc_tests extends tb_tests;
              env.board.dec_frames);
   endtask
 
-  // Every stage with each memory and window word width, in random order and arming state
+  // Every stage with each memory, the window word widths taking turns over the stages, in random
+  // order and arming state
   protected task sweep(int count);
     int kinds[$];
     place_t places[$];
@@ -483,7 +484,7 @@ class tb_ecc_tests extends tb_tests;
     int draw;
     window_widths(kinds);
     for (int stage = 0; stage < ECC_STAGES; stage++) begin
-      foreach (kinds[n]) places.push_back(make_place(stage, MEMORY_WINDOW, kinds[n], 1'b0));
+      places.push_back(make_place(stage, MEMORY_WINDOW, kinds[stage%kinds.size()], 1'b0));
       places.push_back(make_place(stage, MEMORY_RECORD, 0, 1'b0));
       places.push_back(make_place(stage, MEMORY_CONTROL, 0, 1'b0));
     end

@@ -125,6 +125,7 @@ class tb_llr_driver;
     last_accept = bus.cycle;
 
     if (index == 0) begin
+      job.entered = 1'b1;
       job.first_cycle = bus.cycle;
       job.low_through_first = low_through;
       job.continuous = 1'b1;

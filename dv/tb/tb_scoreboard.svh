@@ -111,8 +111,20 @@ class tb_scoreboard;
     foreach (dec_expected[n]) ecc_candidate(dec_expected[n]);
   endfunction
 
+  // ARM has cleared: a frame with no slot accepted by now cannot own the word, and its status
+  // bits are compared again
   function void ecc_close_candidates();
+    tb_dec_job kept[$];
     ecc_open = 1'b0;
+    foreach (ecc_candidates[n]) begin
+      if (ecc_candidates[n].entered || ecc_candidates[n].checked) begin
+        kept.push_back(ecc_candidates[n]);
+      end else begin
+        ecc_candidates[n].ecc_allowed = '0;
+        ecc_candidates[n].ecc_damage_allowed = 1'b0;
+      end
+    end
+    ecc_candidates = kept;
   endfunction
 
   protected function void ecc_candidate(tb_dec_job job);
