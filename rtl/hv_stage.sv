@@ -202,7 +202,7 @@ module hv_stage
       step_q[0] <= '0;
       step_q[0].tag <= in_tag;
       step_q[0].marker <= in_record_valid && !in_tag.valid;
-      step_q[0].marker_tag <= in_record.tag;
+      step_q[0].marker_tag <= ECC_EN && !in_record_valid ? '0 : in_record.tag;
       step_q[0].occupied <= 1'b1;
       step_q[0].live <= filled == FILL_W'(WINDOW);
       step_q[0].ecc <= in_ecc;
@@ -223,13 +223,15 @@ module hv_stage
     end
   end
 
-  // Slot data and old records
+  // Slot data and old records. With ECC the exit reads of empty slots count, so an empty slot
+  // enters as zeros and its marker tag only from a record: the junk that an empty slot carries may
+  // be unknown in a four-state simulation, and so would the flags of its words.
   posterior_slot_t entering_posterior;
   check_record_t check_q[STEP_READ+1];
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      entering_posterior <= in_posterior;
+      entering_posterior <= ECC_EN && !in_tag.valid ? '0 : in_posterior;
       check_q[0] <= in_check;
       for (int step = 1; step <= STEP_READ; step++) begin
         check_q[step] <= check_q[step-1];
@@ -441,15 +443,21 @@ module hv_stage
   if (ECC_EN) begin : g_record_ecc
     localparam int unsigned RecordPaddedW = RECORD_CODEWORDS * RECORD_DATA_W;
     localparam int unsigned RecordStoredW = RECORD_CODEWORDS * RECORD_COLUMN_W;
+    localparam int unsigned RecordCodeW = RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
+        RECORD_DATA_W
+    );
     localparam int unsigned ControlDataW = $bits(control_word_t);
     localparam int unsigned ControlCodeW = ControlDataW + hv_prim_pkg::secded_check_bits(
         ControlDataW
     );
 
-    // Each record codeword fills one column of the record macros
-    if (RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
-            RECORD_DATA_W
-        ) != RECORD_COLUMN_W) begin : g_column_check
+    // The control fields are one codeword, and each record codeword fills one column of the record
+    // macros
+    if (CONTROL_CODEWORDS != 1) begin : g_control_check
+      $error("hv_stage: the control fields are one codeword, not %0d", CONTROL_CODEWORDS);
+    end
+
+    if (RecordCodeW != RECORD_COLUMN_W) begin : g_column_check
       $error(
           "hv_stage: a record codeword of %0d data bits is not %0d bits",
           RECORD_DATA_W,
