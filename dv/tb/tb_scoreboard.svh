@@ -334,16 +334,16 @@ class tb_scoreboard;
   endfunction
 
   // A beat taken unchecked after a fatal ECC event; a frame ends at tlast
-  protected function void lenient_beat(ref tb_dec_job queue[$], input logic last,
+  protected function void lenient_beat(ref tb_dec_job pending[$], input logic last,
                                        input bit soft_stream);
     tb_dec_job job;
     lenient_beats++;
-    if (queue.size() == 0) return;
-    job = queue[0];
+    if (pending.size() == 0) return;
+    job = pending[0];
     if (soft_stream) job.soft_beats_seen++;
     else job.beats_seen++;
     if (last !== 1'b1) return;
-    void'(queue.pop_front());
+    void'(pending.pop_front());
     if (soft_stream) job.soft_checked = 1'b1;
     else job.checked = 1'b1;
     job.deferred.delete();
