@@ -22,6 +22,12 @@ class tb_ecc_tests extends tb_tests;
   localparam longint unsigned LEAVE_LIMIT = 400_000;
   localparam int unsigned STILL_CYCLES = 32;
 
+  // Frames of one injection: the frame that must own the word when known, and the frames sent
+  // after an arm with the decoder idle. They are members rather than task arguments or task
+  // locals, because the full-size model freed a frame that a finished task's frame had held.
+  protected tb_dec_job owner;
+  protected tb_dec_job idle_jobs[$];
+
   protected bit traffic_paused;
   protected bit traffic_stop;
   protected int injections;
@@ -258,9 +264,31 @@ class tb_ecc_tests extends tb_tests;
     env.board.ecc_close_candidates();
   endtask
 
+  // Candidates that carry the bit the injection allows, by tag; each must be the owner when known
+  protected function int count_flagged(place_t place, output string tags);
+    int flagged = 0;
+    tags = "";
+    foreach (env.board.ecc_candidates[n]) begin
+      if ((env.board.ecc_candidates[n].ecc_seen & env.board.ecc_candidates[n].ecc_allowed) == '0)
+        continue;
+      flagged++;
+      tags = {tags, $sformatf(" %0d", env.board.ecc_candidates[n].tag)};
+      if (owner != null && env.board.ecc_candidates[n] != owner)
+        env.shared.error($sformatf(
+                         "injection into %s: %s carries the ECC bit, expected %s",
+                         place_text(
+                             place
+                         ),
+                         env.board.ecc_candidates[n].describe(),
+                         owner.describe()
+                         ));
+    end
+    return flagged;
+  endfunction
+
   // Once the candidates have left: one of them carries the event's status bit, and the counters,
   // the capture and the interrupt sources show exactly that event
-  protected task check_injection(place_t place, arm_e mode, tb_dec_job owner = null);
+  protected task check_injection(place_t place, arm_e mode);
     string modes[4] = '{"busy", "stalled at the input", "stalled at the outputs", "idle"};
     logic [APB_DATA_W-1:0] status;
     logic [APB_DATA_W-1:0] capture;
@@ -269,29 +297,16 @@ class tb_ecc_tests extends tb_tests;
     int count = flips(place);
     bit corrected = count == 1 && !silent(place);
     bit uncorrectable = count == 2 && !silent(place);
-    int flagged = 0;
-    string tags = "";
+    int flagged;
+    string tags;
     while (!env.board.ecc_candidates_done() && bus.cycle - start < LEAVE_LIMIT) env.cycles(1);
     if (!env.board.ecc_candidates_done())
       env.shared.error($sformatf(
                        "frames in flight at the injection have not left; %s", env.progress()));
     env.cycles(16);
 
-    foreach (env.board.ecc_candidates[n]) begin
-      tb_dec_job job = env.board.ecc_candidates[n];
-      if ((job.ecc_seen & job.ecc_allowed) == '0) continue;
-      flagged++;
-      tags = {tags, $sformatf(" %0d", job.tag)};
-      if (owner != null && job != owner)
-        env.shared.error($sformatf(
-                         "injection into %s: %s carries the ECC bit, expected %s",
-                         place_text(
-                             place
-                         ),
-                         job.describe(),
-                         owner.describe()
-                         ));
-    end
+    flagged = count_flagged(place, tags);
+    owner   = null;
     if (flagged != int'(corrected || uncorrectable))
       env.shared.error($sformatf(
                        "injection into %s: %0d of %0d candidate frames carry ECC_%s, expected %0d",
@@ -356,9 +371,16 @@ class tb_ecc_tests extends tb_tests;
                        ));
   endfunction
 
+  // Holds back a later LLR slot of the frame being sent; 0 when no frame has two slots left
+  protected function bit hold_inside_frame();
+    tb_dec_job job = env.llr.sending();
+    if (job == null || job.slots - env.llr.slots_started(job) < 2) return 1'b0;
+    env.llr.hold(job, random.between(env.llr.slots_started(job) + 1, job.slots - 1));
+    return 1'b1;
+  endfunction
+
   // One injection in the given state of the decoder; ARM_IDLE lets traffic resume after the arm
   protected task inject(place_t place, arm_e mode);
-    tb_dec_job job;
     bit still;
     longint unsigned start = bus.cycle;
 
@@ -369,17 +391,13 @@ class tb_ecc_tests extends tb_tests;
 
     case (mode)
       ARM_INPUT_STALL: begin
-        // A later LLR slot of the frame being sent is held back
-        forever begin
-          job = env.llr.sending();
-          if (job != null && job.slots - env.llr.slots_started(job) >= 2) break;
+        while (!hold_inside_frame()) begin
           if (bus.cycle - start > APPLY_LIMIT) begin
             env.shared.error("no frame to hold at the input");
             return;
           end
           env.cycles(1);
         end
-        env.llr.hold(job, random.between(env.llr.slots_started(job) + 1, job.slots - 1));
         while (!env.llr.holding() && bus.cycle - start < APPLY_LIMIT) env.cycles(1);
         wait_still(20_000, still);
         arm(place);
@@ -410,15 +428,17 @@ class tb_ecc_tests extends tb_tests;
     check_injection(place, mode);
   endtask
 
-  // With the decoder idle, the injection waits for the frames sent after it, the first of which
-  // owns the word
-  protected task inject_idle(place_t place, tb_dec_job jobs[$]);
+  // With the decoder idle, the injection waits for the frames of idle_jobs, sent after it, the
+  // first of which owns the word
+  protected task inject_idle(place_t place);
     quiet_decoder();
     arm(place);
     check_still_armed(place, 1'b1);
-    foreach (jobs[n]) env.submit_dec(jobs[n]);
+    owner = idle_jobs[0];
+    foreach (idle_jobs[n]) env.submit_dec(idle_jobs[n]);
+    idle_jobs.delete();
     wait_applied(place);
-    check_injection(place, ARM_IDLE, jobs[0]);
+    check_injection(place, ARM_IDLE);
   endtask
 
   // Tests
@@ -522,23 +542,25 @@ class tb_ecc_tests extends tb_tests;
   // candidate may own its word.
   protected task last_slot_cases();
     int memories[3] = '{MEMORY_CONTROL, MEMORY_RECORD, MEMORY_WINDOW};
-    tb_dec_job job;
     place_t place;
     bit still;
     foreach (memories[n]) begin
       place = make_place(0, memories[n], 16, 1'b0);
       quiet_decoder();
-      job = good_dec(-1, n == 0 ? SIZE_TAIL_ONLY : SIZE_BEATS);
-      env.llr.hold(job, job.slots - 1);
-      env.submit_dec(job);
+      owner = good_dec(-1, n == 0 ? SIZE_TAIL_ONLY : SIZE_BEATS);
+      env.llr.hold(owner, owner.slots - 1);
+      env.submit_dec(owner);
       while (!env.llr.holding()) env.cycles(1);
       wait_still(20_000, still);
       arm(place);
       check_still_armed(place);
       env.llr.release_hold();
-      traffic_paused = place.memory == MEMORY_WINDOW ? 1'b0 : 1'b1;
+      if (place.memory == MEMORY_WINDOW) begin
+        traffic_paused = 1'b0;
+        owner = null;
+      end
       wait_applied(place);
-      check_injection(place, ARM_INPUT_STALL, place.memory == MEMORY_WINDOW ? null : job);
+      check_injection(place, ARM_INPUT_STALL);
     end
     traffic_paused = 1'b0;
   endtask
@@ -547,7 +569,6 @@ class tb_ecc_tests extends tb_tests;
   protected task commit_case();
     int entries[PROFILES];
     place_t place;
-    tb_dec_job jobs[$];
     place = make_place(random.below(ECC_STAGES), MEMORY_CONTROL, 0, 1'b0);
     quiet_decoder();
     arm(place);
@@ -556,10 +577,10 @@ class tb_ecc_tests extends tb_tests;
     env.load_bank(entries);
     env.commit();
     check_still_armed(place, 1'b1);
-    jobs.push_back(good_dec());
-    foreach (jobs[n]) env.submit_dec(jobs[n]);
+    owner = good_dec();
+    env.submit_dec(owner);
     wait_applied(place);
-    check_injection(place, ARM_IDLE, jobs[0]);
+    check_injection(place, ARM_IDLE);
     traffic_paused = 1'b0;
   endtask
 
@@ -576,7 +597,6 @@ class tb_ecc_tests extends tb_tests;
     int profile;
     int length;
     place_t place;
-    tb_dec_job jobs[$];
     image = -1;
     foreach (env.irregular[n]) begin
       columns = image_columns(env.irregular[n]);
@@ -614,9 +634,8 @@ class tb_ecc_tests extends tb_tests;
                               data_bits(MEMORY_WINDOW, place.bank));
       length = nearest + 8 + random.below(40);
       if (length < MIN_FRAME) length = MIN_FRAME;
-      jobs.delete();
-      jobs.push_back(env.make_dec(profile, length, 0, CHANNEL_AWGN, 3.5));
-      inject_idle(place, jobs);
+      idle_jobs.push_back(env.make_dec(profile, length, 0, CHANNEL_AWGN, 3.5));
+      inject_idle(place);
     end
     traffic_paused = 1'b0;
   endtask
@@ -628,7 +647,6 @@ class tb_ecc_tests extends tb_tests;
     int image;
     int profile;
     place_t place;
-    tb_dec_job jobs[$];
     image = tb_image_far(env.regular.size() > 0 ? env.regular[0] : env.usable[0]);
     if (image < 0) begin
       $display("no window word read only by the exit: the memory of this build is below 59");
@@ -645,11 +663,10 @@ class tb_ecc_tests extends tb_tests;
           $sformatf("model: %s breaks rule %0d", tb_image_name(image), env.expected_commit_rule()));
     for (int n = 0; n < 3; n++) begin
       place = make_place(random.below(ECC_STAGES), MEMORY_WINDOW, 16 * (n + 1), 1'b0);
-      jobs.delete();
-      jobs.push_back(env.make_dec(
-                     profile, MIN_FRAME, 0, n == 0 ? CHANNEL_NOISELESS : CHANNEL_AWGN, 2.5));
-      jobs.push_back(env.make_dec(profile, MIN_FRAME, 0, CHANNEL_AWGN, 2.5));
-      inject_idle(place, jobs);
+      idle_jobs.push_back(env.make_dec(
+                          profile, MIN_FRAME, 0, n == 0 ? CHANNEL_NOISELESS : CHANNEL_AWGN, 2.5));
+      idle_jobs.push_back(env.make_dec(profile, MIN_FRAME, 0, CHANNEL_AWGN, 2.5));
+      inject_idle(place);
     end
     traffic_paused = 1'b0;
   endtask
