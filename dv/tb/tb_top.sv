@@ -183,12 +183,13 @@ module tb_top
   endfunction
 
   initial begin
-    tb_tests tests;
+    tb_ecc_tests tests;
     tests = new(bus);
     tests.has_encoder = ENCODER_EN;
     tests.has_statistics = STATS_EN;
     tests.has_shortening = SHORTENING_EN;
     tests.has_soft = SOFT_EN;
+    tests.has_ecc = ECC_EN;
     tests.run();
     $finish;
   end
