@@ -42,8 +42,9 @@ define stage_verilate
 $(stage.$(1).directory)/Vtb_stage: $(TEST_DEPENDS) dv/stage/tests.mk
 	@mkdir -p $$(@D)
 	@echo "verilating tb_stage in $$(@D)"
-	@{ $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $$(@D) --top-module tb_stage \
+	@{ $(HEAVY) $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $$(@D) --top-module tb_stage \
 	    dv/stage/tb_stage.vlt $(call STAGE_SOURCES,$(1)) $(STAGE_DPI) && \
+	  $(HEAVY) $$(MAKE) --no-print-directory -C $$(@D) -f Vtb_stage_hier.mk hier_verilation && \
 	  $$(MAKE) --no-print-directory -C $$(@D) -f Vtb_stage_hier.mk hier_build $(STAGE_OPT); } \
 	  > $$(@D)-build.log 2>&1 || { tail -n 40 $$(@D)-build.log; exit 1; }
 endef

@@ -38,8 +38,9 @@ TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
 
 # Twelve stages: the stage is verilated once as a hierarchical block, and loops stay loops. The
-# build runs in two steps because the generated makefile verilates a block twice in parallel when
-# it does both under -j. The design's lint waivers hold here too.
+# build runs in steps because the generated makefile verilates a block twice in parallel when it
+# does both under -j. The verilation of the full build takes as much memory as a lint, so it waits
+# for one of the lint's memory slots. The design's lint waivers hold here too.
 TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
   $(LINT_WAIVERS) --hierarchical --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
 # Only the layout-size models count coverage. It doubles the full-size build, and the full-size runs
@@ -56,8 +57,10 @@ define tb_build
 $(TB_DIR)/$(1)/Vtb_top: $(TEST_DEPENDS) dv/tb/tests.mk
 	@mkdir -p $(TB_DIR)/$(1)
 	@echo "verilating tb_top of the $(1) build"
-	@{ $(VERILATOR) $(TB_VERILATOR_FLAGS) $(call tb_coverage,$(1)) -j $(JOBS) --Mdir $(TB_DIR)/$(1) \
-	    --top-module tb_top $(tb.$(1).params) dv/tb/tb_top.vlt $(call tb_sources,$(1)) $(TB_DPI) && \
+	@{ $(HEAVY) $(VERILATOR) $(TB_VERILATOR_FLAGS) $(call tb_coverage,$(1)) -j $(JOBS) \
+	    --Mdir $(TB_DIR)/$(1) --top-module tb_top $(tb.$(1).params) dv/tb/tb_top.vlt \
+	    $(call tb_sources,$(1)) $(TB_DPI) && \
+	  $(HEAVY) $$(MAKE) --no-print-directory -C $(TB_DIR)/$(1) -f Vtb_top_hier.mk hier_verilation && \
 	  $$(MAKE) --no-print-directory -C $(TB_DIR)/$(1) -f Vtb_top_hier.mk hier_build $(TB_OPT); } \
 	  > $(TB_DIR)/$(1)-build.log 2>&1 || { tail -n 40 $(TB_DIR)/$(1)-build.log; exit 1; }
 
