@@ -753,6 +753,8 @@ class tb_ecc_tests extends tb_tests;
     env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
     env.board.lenient = 1'b1;
     env.write_register(ADDR_ECC_INJECT, place_value(place, 1'b1));
+    $display("cycle %0d: double flip armed in %s, frames from now on are not compared", bus.cycle,
+             place_text(place));
     for (int n = 0; n < 3; n++) env.submit_dec(good_dec(-1, SIZE_BEATS));
     start = bus.cycle;
     forever begin
