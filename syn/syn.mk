@@ -170,7 +170,7 @@ GATE_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) rtl/hv_pkg.s
 # The testbench sets the top's build options, which a netlist has fixed at synthesis, so the top's
 # netlist gets them back as parameters that nothing reads, at the values it was built with.
 GATE_TOP_NETLIST := $(GATE_BUILD)/hv_fec_top.v
-GATE_OPTIONS := ENCODER_EN STATS_EN SHORTENING_EN SOFT_EN
+GATE_OPTIONS := ENCODER_EN STATS_EN SHORTENING_EN SOFT_EN ECC_EN
 $(GATE_TOP_NETLIST): $(SYN_BUILD)/layout/$(SYN_TOP)/$(SYN_TOP).v
 	@mkdir -p $(@D)
 	parameters=$$(printf 'parameter bit %s = 1, ' $(GATE_OPTIONS)); \
