@@ -226,13 +226,18 @@ taken by the entry write of the first frame slot with a window address of 2
 modulo 4, and the first tap of that part's column to read the slot corrects
 the word and writes it back clean.
 
-At full size ``make synth-hv_stage`` gives 728,569 cells and 125,801 um2 with
-ECC, against 679,372 cells and 104,708 um2 without, and the stage still meets
-3.125 ns with 208 ps to spare, on the advance's fan-out into the window banks'
-write enables. Of the 21,093 um2 that ECC adds, 8,141 um2 are flops (18,240 of
-them the check bits of the window banks) and 550 um2 the two extra macros. The
-rest is the wider row selects of the banks, 173 encoders and 173 decoders, and
-the flip logic.
+ECC raises a stage's memory from 210.6 to 245.3 kbit: the window from 87.6 to
+105.8 kbit, the record from 123.0 kbit in 26 macros to 136.2 kbit in 28, and
+3.3 kbit of control flops. At full size ``make synth-hv_stage`` gives 728,569
+cells and 125,801 um2 with ECC, against 679,372 cells and 104,708 um2 without
+(``make synth-no_ecc``, the same figures as the stage before ECC), and the
+stage still meets 3.125 ns with 208 ps to spare, on the advance's fan-out into
+the window banks' write enables. Of the 21,093 um2 that ECC adds, 8,141 um2
+are flops, most of them the 18,240 check bits of the window banks, and 550 um2
+the two extra macros. The rest is the wider row selects of the banks, 173
+encoders and 173 decoders, and the flip logic. The top with its stages apart
+grows by 232 um2 (``make synth`` against ``make synth-no_ecc``), for the ECC
+registers and the wiring of the flags.
 
 Registers and frame flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,8 +323,12 @@ Memories
 =========================  =========  ============================================
 memory                     per        organization
 =========================  =========  ============================================
-window                     stage      4 residues x 36 parts, 19 slots deep, 87.6 kbit
-check records              stage      1R1W, one record of 1,584 bits per slot, W deep
+window                     stage      4 residues x 36 parts, 19 slots deep, 87.6 kbit, or
+                                      105.8 kbit as SECDED codewords
+check records              stage      1R1W, one record of 1,584 bits per slot, W deep, with the
+                                      slot's control fields in 26 macros, or with ECC 28
+                                      codewords of 64 bits in 28 macros and the control
+                                      fields in a flop memory of W x 44 bits
 channel hard decisions     decoder    1R1W delay line beside the chain, 144 bits wide
 tables                     hv_regs    two banks of eight 32-word profiles
 compiled profiles          hv_regs    flops, read by the two table ports
