@@ -125,19 +125,20 @@ slow corner and 3.125 ns.
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
 | the same for the irregular 5/6 profile `k18_m64_irr`, three entries absent (requirement: within 0.3 dB) | model 2.912 dB, BP 3.021 dB, the model 0.109 dB ahead | `make model-accuracy` |
 | FER 1e-2 of the irregular 5/6 profile against the regular one it was cut from (no target) | 0.21 dB worse on the model (2.912 against 2.700 dB), 0.40 dB worse on BP | `make model-accuracy` |
-| `hv_stage` at full size | 679,461 cells, 104,723 um2, slack +250 ps | `make synth` |
-| top at full size, stages apart | 317,106 cells, 52,968 um2, slack +115 ps on the encoder's K select into its rotators (least inside it +806 ps in the encoder, ideal clock before buffering) | `make synth` |
+| `hv_stage` at full size | 728,569 cells, 125,801 um2, slack +208 ps with window memory ECC; 679,372 cells, 104,708 um2, slack +222 ps without | `make synth-hv_stage`, `make synth-no_ecc` |
+| top at full size, stages apart | 318,772 cells, 53,220 um2, slack +362 ps with ECC (least inside it +747 ps in the register file, ideal clock before buffering); 316,608 cells, 52,989 um2, slack +380 ps without | `make synth`, `make synth-no_ecc` |
 | `hv_egress` at full size, with the soft output | 56,133 cells, 8,236 um2, slack +463 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 75,756 cells, 10,398 um2, slack +1,055 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
-| `hv_regs` at full size | 63,749 cells, slack +997 ps | `make synth-hv_regs` |
+| `hv_regs` at full size, with the ECC registers | 64,765 cells, slack +970 ps | `make synth-hv_regs` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
+| window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +546.9 ps in `hv_regs`, least hold +9.9 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL; every unit but `hv_llr_ingress` laid out again with irregular profiles (`hv_stage` WC setup +1,201.5 ps, `hv_encoder` +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr`, `make pnr-hv_cn_array equiv-hv_cn_array` |
-| formal proofs | 28 of 28 pass (25 unbounded, 2 bounded, 1 cover run) | `make formal` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +546.9 ps in `hv_regs`, least hold +9.9 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL. With window memory ECC, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_llr_ingress` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +1,024.8/+57.4, +1,801.8/+4.0 with 307,491 cells and 16 macros; `hv_regs` +659.5/+60.6, +1,628.9/+34.8; `hv_syndrome` +1,927.4/+42.7, +2,246.8/+25.4; `hv_egress` +1,629.1/+61.3, +1,752.2/+27.3; `hv_llr_ingress` +1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder`, `hv_frame_sched` and `hv_cn_array` keep their layouts with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr`, `make pnr-hv_cn_array equiv-hv_cn_array` |
+| formal proofs | 28 of 28 pass (25 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths: every single flip corrected, every double flip detected and never miscorrected | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
-| start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them | `make gate-xstart-netlist` |
-| mutants, 46 one-line faults | 45 killed, 1 waived as equivalent, none surviving | `make mutants` |
+| start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
+| mutants, 56 one-line faults | 55 killed, 1 waived as equivalent, none surviving | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.63% of lines (805 of 808) and 99.63% of branches (534 of 536) from the unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 96 of 96 cover points hit in the top-level runs | `make coverage` |
 | lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | lint 442 s, elab 4 s and test 644 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
 | CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 660 s: lint 442 s, test 644 s, formal 279 s, mutants 276 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
