@@ -177,11 +177,24 @@ several units had copied. The model, the profile builder (five irregular test
 profiles), the belief propagation decoder, the unit tests, the top-level tests
 on every build, nine cover points and seven mutants came with it.
 
+Window memory ECC followed as a fifth build option, `ECC_EN`. Every stage
+stores its window banks, check records and slot control fields as extended
+Hamming codewords, corrects single flips in the data it uses and reports
+double flips without miscorrecting them. The register map gained two counters,
+a capture, an injection register, three interrupt sources, a fatal status and
+BUILD bit 29, and the frame status gained two bits. The SECDED proofs at every
+codeword width, the stage's injection runs, the register and back-end tests,
+the top-level injection tests, twelve cover points and ten mutants came with
+it. With `ECC_EN` clear the stage synthesizes to the same figures as before.
+
 The results table was filled from the targets it names, run on the RTL with
-irregular profiles, except the full-size synthesis of `hv_shift_net` and the
-layout of `hv_llr_ingress`, which are from earlier RTL with the same logic. The register file's register-file macros now
-stand in columns at the core's sides, as the ingress's do, because its layout
-with the SHIFT fields had touching nets where the placer left them.
+window memory ECC, except the full-size synthesis of `hv_shift_net`,
+`hv_egress`, `hv_syndrome` and `hv_encoder` and the layouts of `hv_encoder`,
+`hv_frame_sched` and `hv_cn_array`, which are from earlier RTL with the same
+logic or, for the egress and the syndrome unit, without the two status flags.
+The register file's register-file macros stand in columns at the core's sides,
+as the ingress's do, because its layout with the SHIFT fields had touching nets
+where the placer left them.
 
 Known issues, none of which corrupts data or hangs the block (details in
 `dv/known_issues.txt`):
