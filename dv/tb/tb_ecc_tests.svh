@@ -748,6 +748,11 @@ class tb_ecc_tests extends tb_tests;
     logic [APB_DATA_W-1:0] capture;
     longint unsigned start;
     place = make_place(random.below(ECC_STAGES), MEMORY_CONTROL, 0, 1'b1);
+    // Both flips in the check bits, so that the slot's fields still read as stored and the
+    // checkers of the stages after it see well-formed traffic until the reset
+    place.bit0 = random.between(CONTROL_DATA_BITS, stored_bits(CONTROL_DATA_BITS) - 1);
+    place.bit1 = random.between(CONTROL_DATA_BITS, stored_bits(CONTROL_DATA_BITS) - 2);
+    if (place.bit1 >= place.bit0) place.bit1++;
     env.irq_enable = env.irq_enable_reset();
     env.write_register(ADDR_IRQ_ENABLE, env.irq_enable);
     env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
