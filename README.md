@@ -140,9 +140,9 @@ slow corner and 3.125 ns.
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
 | mutants, 56 one-line faults | 55 killed, 1 waived as equivalent, none surviving | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.63% of lines (805 of 808) and 99.63% of branches (534 of 536) from the unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 96 of 96 cover points hit in the top-level runs | `make coverage` |
-| lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | lint 442 s, elab 4 s and test 644 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
-| CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | 660 s: lint 442 s, test 644 s, formal 279 s, mutants 276 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
-| CI on two cores, clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 2,669 s: lint 665 s, test 2,492 s, formal 320 s, mutants 449 s and coverage 1 s, side by side, 46 tests passed; coverage failed on five stale exclusions, which were moved to their new lines and then passed on the same data | `taskset -c 0,1 bash .ci/run` |
+| lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | before window memory ECC: lint 442 s, elab 4 s and test 644 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
+| CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | with window memory ECC, in a run whose memory-heavy builds were held to one at a time on a machine shared with other builds: elab 13 s, formal 292 s (28 proofs) and mutants 422 s (56 rows) passed; lint, test and coverage were stopped before they ended and are not timed. Before window memory ECC: 660 s: lint 442 s, test 644 s, formal 279 s, mutants 276 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
+| CI on two cores, clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | not run with window memory ECC. Before it: 2,669 s: lint 665 s, test 2,492 s, formal 320 s, mutants 449 s and coverage 1 s, side by side, 46 tests passed; coverage failed on five stale exclusions, which were moved to their new lines and then passed on the same data | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
