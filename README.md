@@ -215,9 +215,19 @@ Known issues, none of which corrupts data or hangs the block (details in
 - Two review notes: the formal harnesses repeat their bank and descriptor
   set-up, and the old encoder RTL was not proved equal to the encoder with the
   shared descriptor queue (its old and new netlists were).
-- The top's synthesis margin at full size is +115 ps, on the encoder's K select
-  into its rotators, whose logic did not change (+269 ps before, +334 ps in the
-  encoder alone). Synthesis merges copies of that register.
+- The top's synthesis margin at full size moves with unrelated logic: +115 ps
+  before window memory ECC on the encoder's K select into its rotators, +362 ps
+  with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
+  copies of that register.
+- With its `ECC_EN` parameter, `hv_stage` is no longer kept as a hierarchical
+  block in the top-level and stage test models, so Verilator builds the twelve
+  stages flat. The full-size top-level model then takes about as much memory
+  as a lint and several times longer to build, and its verilation waits for a
+  lint memory slot.
+- `rtl/hv_stage.sv` holds about 700 lines of logic with ECC, past the house
+  guide of about 600.
+- The SECDED encoder and decoder each build the same table of Hamming
+  positions.
 - The layout build cannot have a frame with N ≤ m_s (memory at most 31, frames
   of 32 slots or more), so irregular frames of that kind run in the full build
   only.
@@ -230,6 +240,8 @@ Known issues, none of which corrupts data or hangs the block (details in
 
 Not run:
 
+- CI on two cores with window memory ECC, and a complete timed CI run on eight
+  cores (see the results table).
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
