@@ -315,7 +315,9 @@ bits     field            meaning
                           word
 23:22    -                zero
 42:24    SYNDROME_WEIGHT  number of unsatisfied checks at slots 0..N-1
-47:43    -                zero
+43       -                zero
+47:44    STAGES           number of stages that processed the frame (see
+                          `Stage gating`_)
 =======  ===============  ===================================================
 
 Soft output
@@ -403,7 +405,8 @@ offset   name             type  reset       fields
                                             [20] encoder, [21] statistics, [22] shortening,
                                             [23] soft output,
                                             [27:24] supported K (bit 0 K=6 .. bit 3 K=24),
-                                            [28] absent entries, [29] window memory ECC
+                                            [28] absent entries, [29] window memory ECC,
+                                            [30] stage gating
 0x008    CTRL             RW    0x0         [0] COMMIT (write 1 requests a commit, reads as
                                             pending), [1] CLEAR_COUNTERS (write 1 clears every
                                             counter, reads 0), [2] CLEAR_ECC_CAPTURE (write 1
@@ -425,6 +428,7 @@ offset   name             type  reset       fields
 0x040    ENC_MISSING      RO    0x0         encoder frames with a missing enc_in_tlast
 0x044    CORRECTED_ONES   RO    0x0         see `Decoder arithmetic`_
 0x048    CORRECTED_ZEROS  RO    0x0         see `Decoder arithmetic`_
+0x04C    STAGES_SKIPPED   RO    0x0         stages skipped, over all decoded frames
 0x060    ECC_CORRECTED    RO    0x0         stage-advances that corrected a word
 0x064    ECC_UNCORRECT    RO    0x0         stage-advances that found an uncorrectable word
 0x068    ECC_CAPTURE      RO    0x0         [0] VALID, [2:1] MEMORY, [7:4] STAGE,
@@ -435,10 +439,11 @@ offset   name             type  reset       fields
 0xC00    TABLE_BANK1      RW                8 profiles of 32 words, profile p at 0xC00 + 0x80*p
 =======  ===============  ====  ==========  =================================================
 
-BUILD reads 0x3FFC3F90 in the full build with every option (Z = 144,
-MAX_MEMORY = 63, twelve stages) and 0x3BFC1F30 in the layout build. With every
-option left out it reads 0x1F0C3F90, or 0x1B0C1F30 at the layout size. Bit 28
-is set in every build and tells software that the table takes absent entries. Counters
+BUILD reads 0x7FFC3F90 in the full build with every option (Z = 144,
+MAX_MEMORY = 63, twelve stages) and 0x7BFC1F30 in the layout build. With every
+option left out it reads 0x5F0C3F90, or 0x5B0C1F30 at the layout size. Bits 28
+and 30 are set in every build and tell software that the table takes absent
+entries and the GATE flag. Counters
 are 32 bits and saturate at 0xFFFFFFFF. An event in the same cycle as
 CLEAR_COUNTERS is not counted.
 
@@ -476,7 +481,8 @@ word        field     bits
 ==========  ========  ==========================================================
 0           CFG       [0] ENABLE, [5:4] KSEL (0: K=6, 1: K=12, 2: K=18,
                       3: K=24), [14:8] MODULUS M, [18:16] OFFSET,
-                      [22:20] SHIFT of the soft output
+                      [22:20] SHIFT of the soft output, [24] GATE (see
+                      `Stage gating`_)
 1 .. 18     DELAY     byte 4 + (24j + k) of the profile holds e_M(j, k)
 19 .. 30    ROTATION  entry i = 24j + k in word 19 + floor(i/6), bits
                       5(i mod 6) + 4 .. 5(i mod 6), 31 for an absent entry
@@ -657,6 +663,89 @@ first counted read of that word corrects it. ECC_CORRECTED then reads 1, IRQ
 bit 9 is set, the frame's status has ECC_CORRECTED, and its decoded bits equal
 the model's.
 
+Stage gating
+------------
+
+Most frames at the working point are codewords after a few stages, and the
+stages after that would only confirm it. A profile with GATE set (CFG bit 24)
+lets a stage that finds a frame settled make the later stages skip it. A
+profile with GATE clear decodes exactly as described in `Decoder arithmetic`_.
+
+Settling
+~~~~~~~~
+
+Every stage that processes a frame also judges it, whatever its GATE. Stage n
+settles the frame when, over all its check slots x = 0 .. N - 1, both of the
+following hold.
+
+* No update changes a hard decision. For every present edge inside the frame
+  whose symbol is not at a forced position, the posterior P[y][s] written by
+  the update has the same sign (negative or not) as the P[y][s] that the
+  update read.
+* Every check is satisfied at its update. For every check (j, x, d) the XOR of
+  the hard decisions of the posteriors just written, over its present edges
+  inside the frame, is 0. A forced position counts as 0.
+
+The hard decisions are then constant through stage n, so the frame is a
+codeword. The verdict is taken when the frame's last check slot has been
+updated.
+
+Skipping
+~~~~~~~~
+
+Let L = WINDOW + 4 be the stage spacing, 80 advances in the full build and 48
+in the layout build (the advances between a slot's entry into one stage and
+its entry into the next), and V = 11 the mark delay. When stage s settles a
+frame of N slots whose profile has GATE set, every stage t > s with
+
+.. code-block:: text
+
+   (t - s) * L >= N - 1 + V
+
+skips the frame. If several stages settle it, the lowest of them decides. The
+rule counts advances, so stalls never change it. A stage that skips a frame
+leaves every posterior of the frame as it received it and stores all-zero
+check records, so a later stage has nothing to add and skips the frame too.
+Frames numbered at launch name the settled frame inside the decoder, and an
+error frame of an invalid descriptor is never numbered or skipped.
+
+With L = 80 a frame settled in stage s is skipped from stage
+s + ceil((N - 1 + 11) / 80) on. The table gives the stages that a frame
+settled in stage 0 or 1 leaves out.
+
+=======  ==========================  ====================================
+N        first skipping stage        stages skipped, settled in 0 / in 1
+=======  ==========================  ====================================
+32       s + 1                       11 / 10
+64       s + 1                       11 / 10
+128      s + 2                       10 / 9
+256      s + 4                       8 / 7
+512      s + 7                       5 / 4
+870      s + 11                      1 / 0
+871+     never                       0 / 0
+=======  ==========================  ====================================
+
+Results
+~~~~~~~
+
+Status bits 47:44 (STAGES) give the number of stages that processed the frame,
+12 minus the stages that skipped it, and are zero in an error frame. The
+decisions, the syndrome weight and UNCORRECTABLE come from the posteriors
+after stage 11 as before, so a frame that a processing stage spoiled after
+another stage had settled it is still reported. With the statistics option
+STAGES_SKIPPED adds the skipped stages of every decoded frame.
+
+The soft values of a frame that at least one stage skipped are q = -7 where
+the posterior after stage 11 is negative and q = 7 elsewhere, whatever the
+SHIFT. Its posteriors stopped growing in the stage that settled it, and the
+outer code would otherwise see smaller soft values than the same frame gives
+ungated. A frame that no stage skipped gives q as defined in
+`Decoder arithmetic`_.
+
+For example, a noiseless frame of N = 32 with GATE set settles in stage 0, is
+skipped by stages 1 to 11, leaves with STAGES = 1 and gives q = 7 on every
+symbol of the all-zero codeword.
+
 Reset
 -----
 
@@ -760,7 +849,7 @@ encoder        ``enc_desc_tready``, ``enc_in_tready`` and ``enc_out_tvalid``
                ENC_INVALID, ENC_EARLY and ENC_MISSING are never set. Their
                IRQ_ENABLE bits can still be written and read. BUILD bit 20
                reads 0.
-statistics     The eleven counters (0x020 to 0x048) are unmapped. An access
+statistics     The twelve counters (0x020 to 0x04C) are unmapped. An access
                returns PSLVERR, a read returns zero and a write has no effect.
                CTRL.CLEAR_COUNTERS can be written and does nothing. The frame
                status on ``dec_out_tuser``, including SYNDROME_WEIGHT, and

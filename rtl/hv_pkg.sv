@@ -107,6 +107,7 @@ package hv_pkg;
 
   // Compiled profile, delays already reduced modulo M
   typedef struct packed {
+    logic gate;
     ksel_e ksel;
     logic [OFFSET_W-1:0] offset;
     logic [SOFT_SHIFT_W-1:0] soft_shift;
@@ -133,9 +134,26 @@ package hv_pkg;
     logic [TAG_W-1:0] tag;
   } stamped_descriptor_t;
 
-  // Frame record, built from the stamped bank before launch
+  // Stage gating: frames that carry a record into the chain are numbered, and a stage that
+  // settles a frame names it on its mark channel for one advance
+  localparam int unsigned FRAME_NUMBER_W = 6;
+  localparam int unsigned STAGE_COUNT_W = 4;
+
+  typedef logic [FRAME_NUMBER_W-1:0] frame_number_t;
+  typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
+
+  typedef struct packed {
+    logic valid;
+    frame_number_t number;
+  } mark_t;
+
+  // Frame record, built from the stamped bank before launch. The scheduler numbers it, a settled
+  // frame's record is marked wherever it is, and every stage that skips the frame counts itself.
   typedef struct packed {
     logic error;
+    frame_number_t number;
+    logic marked;
+    stage_count_t skipped;
     logic [TAG_W-1:0] tag;
     logic [FRAME_LEN_W-1:0] length;
     logic [FRAME_LEN_W-1:0] data_slots;
@@ -171,7 +189,8 @@ package hv_pkg;
 
   // Decoded-frame status on the last output beat
   typedef struct packed {
-    logic [DEC_USER_W-WEIGHT_W-24-1:0] reserved_high;
+    stage_count_t stages;
+    logic [DEC_USER_W-WEIGHT_W-24-STAGE_COUNT_W-1:0] reserved_high;
     logic [WEIGHT_W-1:0] syndrome_weight;
     logic [1:0] reserved_low;
     logic ecc_uncorrectable;
@@ -190,6 +209,7 @@ package hv_pkg;
     logic dec_desc_invalid;
     logic dec_tlast_early;
     logic dec_tlast_missing;
+    stage_count_t dec_skipped;
     logic enc_frame;
     logic enc_desc_invalid;
     logic enc_tlast_early;

@@ -43,6 +43,18 @@ package hv_stage_pkg;
   ) + RECORD_DATA_W - 1) / RECORD_DATA_W;
   localparam int unsigned CONTROL_CODEWORDS = 1;
 
+  // Stage gating. A stage's verdict on a frame is registered MARK_STAGE_STEPS advances after the
+  // frame's last slot entered it, and the chain delays each stage's mark channel so that a record
+  // place sees the mark MARK_DELAY advances (V) after that entry: a stage whose first slot of the
+  // frame enters then or later skips it. Stages 0 to STAGES - 2 have a channel; the last stage's
+  // verdict would have no stage to skip.
+  localparam int unsigned MARK_DELAY = 11;
+  localparam int unsigned MARK_STAGE_STEPS = STEP_RESTORE + 1;
+  localparam int unsigned MARK_CHAIN_STEPS = MARK_DELAY - MARK_STAGE_STEPS - 1;
+  localparam int unsigned MARK_CHANNELS = STAGES - 1;
+
+  typedef mark_t [MARK_CHANNELS-1:0] marks_t;
+
   function automatic int unsigned part_column(int unsigned part, ksel_e kind);
     return column_of(part_first(part), kind);
   endfunction
