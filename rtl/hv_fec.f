@@ -19,6 +19,7 @@ rtl/hv_vn_update.sv
 rtl/hv_window_taps.sv
 rtl/hv_window_mem.sv
 rtl/hv_record_queue.sv
+rtl/hv_settle.sv
 rtl/hv_stage.sv
 rtl/hv_stage_chain.sv
 rtl/hv_commit.sv

@@ -7,7 +7,9 @@
 // the new record of its own check slot and, when it starts a frame, the frame record, which waits
 // in a small queue until that first slot has left and the frame's last write-back is done. With
 // ECC the window, the record and the slot's control fields are stored as SECDED codewords, and
-// what their reads find travels with the slot and is reported once per advance.
+// what their reads find travels with the slot and is reported once per advance. A gated frame
+// whose record comes in marked as settled is skipped: its taps stay idle, the datapath holds, each
+// slot is written once from the entry line and leaves unchanged with a zero record.
 module hv_stage
   import hv_pkg::*;
   import hv_stage_pkg::*;
@@ -41,7 +43,11 @@ module hv_stage
     input logic inject_arm,
     input ecc_inject_t inject,
     output logic inject_applied,
-    output ecc_event_t ecc_event
+    output ecc_event_t ecc_event,
+
+    // Stage gating: the mark channels of this and the earlier stages, and this stage's verdict
+    input  marks_t marks,
+    output mark_t  settled
 );
 
   localparam int unsigned FILL_W = WINDOW_ADDR_W + 1;
@@ -64,6 +70,7 @@ module hv_stage
     logic [ROWS-1:0][MAX_COLUMNS-1:0] in_use;
     distance_t forced_distance;
     ecc_flags_t ecc;
+    logic skip;
   } step_t;
 
   // Frame record fields of one row's rotation steps
@@ -98,31 +105,40 @@ module hv_stage
     $error("hv_stage: pipeline steps do not meet STAGE_LATENCY or the window write timing");
   end
 
-  // Advance copies
+  // Advance copies. The rows' input registers load only for a processed check slot, which is the
+  // one in step STEP_READ after the coming advance.
   logic advance;
   logic window_advance;
   logic [ROWS-1:0] row_advance;
+  logic [ROWS-1:0] row_load;
+  logic read_skip_next;
+  step_t step_q[STEPS];
+
+  assign read_skip_next = advance ? step_q[STEP_READ-1].skip : step_q[STEP_READ].skip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       advance <= 1'b0;
       window_advance <= 1'b0;
       row_advance <= '0;
+      row_load <= '0;
     end else begin
       advance <= advance_next;
       window_advance <= advance_next;
       row_advance <= {ROWS{advance_next}};
+      row_load <= {ROWS{advance_next && !read_skip_next}};
     end
   end
 
   // Frame record queue
-  step_t step_q[STEPS];
   frame_record_t [RECORD_QUEUE-1:0] records;
   record_index_t newest;
-  record_index_t departing;
   logic record_push;
   logic record_depart;
   logic record_finish;
+  logic push_skip;
+  logic newest_skip;
+  frame_record_t departing_record;
   exit_word_t exit_word;
 
   assign record_push = advance && in_record_valid && in_tag.valid;
@@ -138,9 +154,12 @@ module hv_stage
       .push_record(in_record),
       .depart(record_depart),
       .finish(record_finish),
+      .marks(marks),
       .records(records),
       .newest(newest),
-      .departing(departing)
+      .push_skip(push_skip),
+      .newest_skip(newest_skip),
+      .departing_record(departing_record)
   );
 
   // Profile of the check slot in each step
@@ -161,7 +180,7 @@ module hv_stage
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
       for (int column = 0; column < MAX_COLUMNS; column++) begin
-        in_frame[row][column] = step_q[0].tag.valid &&
+        in_frame[row][column] = step_q[0].tag.valid && !step_q[0].skip &&
             step_q[0].tag.index >= SLOT_INDEX_W'(profile[0].delay[row][column]);
       end
     end
@@ -206,6 +225,7 @@ module hv_stage
       step_q[0].occupied <= 1'b1;
       step_q[0].live <= filled == FILL_W'(WINDOW);
       step_q[0].ecc <= in_ecc;
+      step_q[0].skip <= in_tag.valid && (in_record_valid ? push_skip : newest_skip);
       if (filled != FILL_W'(WINDOW)) begin
         filled <= filled + 1'b1;
       end
@@ -294,7 +314,7 @@ module hv_stage
   logic [ROWS-1:0][SLOT_SYMBOLS-1:0] forced;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance && !step_q[STEP_CHECK].skip) begin
       for (int row = 0; row < ROWS; row++) begin
         for (int column = 0; column < MAX_COLUMNS; column++) begin
           distance_t delay;
@@ -327,6 +347,9 @@ module hv_stage
   // Rows
   logic [ROWS-1:0][SLOT_SYMBOLS-1:0][MSG_W-1:0] c2v_new;
   check_record_t new_check;
+  logic [ROWS-1:0][SLOT_SYMBOLS-1:0] read_negative;
+  logic [ROWS-1:0][SLOT_SYMBOLS-1:0] written_negative;
+  rotation_t [ROWS-1:0][MAX_COLUMNS-1:0] update_rotation;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     rotate_fields_t rotate_fields;
@@ -354,14 +377,14 @@ module hv_stage
       end
     end
 
-    // Check order
+    // Check order. A skipped slot's taps read nothing, and the rotator sees zeros.
     hv_shift_net #(
         .WIDTH  (POST_W),
         .INVERSE(1'b0)
     ) rotate (
         .ksel(rotate_fields.ksel),
         .rotation(rotate_fields.rotation),
-        .lanes_in(tap_posterior[row]),
+        .lanes_in(step_q[STEP_READ].skip ? '0 : tap_posterior[row]),
         .lanes_out(rotated)
     );
 
@@ -375,7 +398,7 @@ module hv_stage
     );
 
     always_ff @(posedge clk) begin
-      if (row_advance[row]) begin
+      if (row_load[row]) begin
         rotated_q <= rotated;
         c2v_old_q <= c2v_old;
       end
@@ -426,7 +449,41 @@ module hv_stage
         end
       end
     end
+
+    // Hard decisions that the update read and wrote
+    always_comb begin
+      for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+        read_negative[row][symbol] = rotated_q[symbol][POST_W-1];
+        written_negative[row][symbol] = updated[symbol][POST_W-1];
+      end
+    end
+
+    assign update_rotation[row] = restore_fields.rotation;
   end
+
+  // Verdict on each processed frame
+  hv_settle settle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .read_negative(read_negative),
+      .slot_valid(step_q[STEP_UPDATE].tag.valid),
+      .slot_first(step_q[STEP_UPDATE].tag.first),
+      .slot_last(step_q[STEP_UPDATE].tag.last),
+      .skip(step_q[STEP_UPDATE].skip),
+      .number(records[step_q[STEP_UPDATE].record_index].number),
+      .ksel(profile[STEP_UPDATE].ksel),
+      .in_use(step_q[STEP_UPDATE].in_use),
+      .rotation(update_rotation),
+      .forced(forced),
+      .written_negative(written_negative),
+      .settled(settled)
+  );
+
+  // A skipped check slot stores a zero record
+  check_record_t kept_check;
+
+  assign kept_check = step_q[STEP_CHECK].skip ? '0 : new_check;
 
   // Check records until exit
   ecc_flags_t stored_flags;
@@ -474,7 +531,7 @@ module hv_stage
     logic [ControlCodeW-1:0] control_write_q;
     logic record_inject_q;
 
-    assign record_padded = RecordPaddedW'(new_check);
+    assign record_padded = RecordPaddedW'(kept_check);
 
     for (genvar codeword = 0; codeword < RECORD_CODEWORDS; codeword++) begin : g_encode
       hv_secded_encode #(
@@ -651,7 +708,7 @@ module hv_stage
             tag: step_q[STEP_CHECK].tag,
             marker: step_q[STEP_CHECK].marker,
             marker_tag: step_q[STEP_CHECK].marker_tag,
-            check: new_check
+            check: kept_check
         };
 
     hv_ram_1r1w #(
@@ -852,7 +909,7 @@ module hv_stage
     if (advance) begin
       out_posterior <= exit_posterior;
       out_check <= exit_word.check;
-      out_record <= exit_marker ? marker_record : records[departing];
+      out_record <= exit_marker ? marker_record : departing_record;
     end
   end
 

@@ -1,6 +1,11 @@
 // The decoder's stages in a row; stage 0 starts from all-zero check records and ECC flags
+//
+// Every stage but the last has a mark channel of its own, delayed by the same number of advances,
+// so that marks of frames settled in the same advance reach every record place together. Stage t
+// sees the channels of stages 0 to t.
 module hv_stage_chain
   import hv_pkg::*;
+  import hv_stage_pkg::*;
 #(
     parameter bit ECC_EN = 1'b1
 ) (
@@ -15,6 +20,41 @@ module hv_stage_chain
   hv_slot_if link[STAGES+1] ();
 
   logic [STAGES-1:0] inject_applied;
+  mark_t [STAGES-1:0] settled;
+  marks_t channel;
+
+  // Mark channels
+  logic advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      advance <= 1'b0;
+    end else begin
+      advance <= flow.advance_next;
+    end
+  end
+
+  for (genvar stage = 0; stage < MARK_CHANNELS; stage++) begin : g_channel
+    mark_t delay_q[MARK_CHAIN_STEPS];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        delay_q <= '{default: '0};
+      end else if (advance) begin
+        delay_q[0] <= settled[stage];
+        for (int step = 1; step < MARK_CHAIN_STEPS; step++) begin
+          delay_q[step] <= delay_q[step-1];
+        end
+      end
+    end
+
+    assign channel[stage] = delay_q[MARK_CHAIN_STEPS-1];
+  end
+
+  // The last stage's verdict has no stage to skip
+  logic unused_settled;
+
+  assign unused_settled = ^settled[STAGES-1];
 
   // Chain input
   assign link[0].tag = chain_in.tag;
@@ -25,6 +65,17 @@ module hv_stage_chain
   assign link[0].ecc = '0;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    marks_t upstream;
+
+    always_comb begin
+      upstream = '0;
+      for (int source = 0; source < MARK_CHANNELS; source++) begin
+        if (source <= stage) begin
+          upstream[source] = channel[source];
+        end
+      end
+    end
+
     hv_stage #(
         .ECC_EN(ECC_EN)
     ) stage_inst (
@@ -47,7 +98,9 @@ module hv_stage_chain
         .inject_arm(ecc.inject_arm && ecc.inject.stage == STAGE_INDEX_W'(stage)),
         .inject(ecc.inject),
         .inject_applied(inject_applied[stage]),
-        .ecc_event(ecc.events[stage])
+        .ecc_event(ecc.events[stage]),
+        .marks(upstream),
+        .settled(settled[stage])
     );
   end
 

@@ -55,6 +55,13 @@ package hv_stage_pkg;
 
   typedef mark_t [MARK_CHANNELS-1:0] marks_t;
 
+  function automatic logic mark_matches(marks_t marks, frame_number_t number);
+    for (int channel = 0; channel < MARK_CHANNELS; channel++) begin
+      if (marks[channel].valid && marks[channel].number == number) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int unsigned part_column(int unsigned part, ksel_e kind);
     return column_of(part_first(part), kind);
   endfunction

@@ -12,6 +12,8 @@ module hv_record_queue_formal
     // The open frame's last slot enters, from slot index MIN_FRAME - 1 on
     input logic          stop,
     input frame_record_t push_record,
+    // Marks of any frame numbers
+    input marks_t        marks,
     // Marks the pushed record to track
     input logic          track
 );
@@ -34,21 +36,29 @@ module hv_record_queue_formal
   frame_record_t [RECORD_QUEUE-1:0] records;
   record_index_t newest;
   record_index_t departing;
+  logic push_skip;
+  logic newest_skip;
+  frame_record_t departing_record;
 
   assign advance = advance_in && rst_n;
 
   hv_record_queue dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .push       (push),
-      .push_record(push_record),
-      .depart     (depart),
-      .finish     (finish),
-      .records    (records),
-      .newest     (newest),
-      .departing  (departing)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .advance         (advance),
+      .push            (push),
+      .push_record     (push_record),
+      .depart          (depart),
+      .finish          (finish),
+      .marks           (marks),
+      .records         (records),
+      .newest          (newest),
+      .push_skip       (push_skip),
+      .newest_skip     (newest_skip),
+      .departing_record(departing_record)
   );
+
+  assign departing = dut.departing;
 
   // Start in reset
   logic started_q = 1'b0;
@@ -298,9 +308,24 @@ module hv_record_queue_formal
         && stored.profile.ksel == pushed.profile.ksel;
   endfunction
 
+  // Skip decision of the newest push
+  logic pushed_skip_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushed_skip_q <= 1'b0;
+    end else if (push) begin
+      pushed_skip_q <= push_skip;
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
+      skip_needs_gate : assert (!push_skip || push_record.profile.gate);
+      newest_skip_kept : assert (newest_skip == pushed_skip_q);
+      departing_keeps_mark : assert (!records[departing].marked || departing_record.marked);
+      departing_same_record : assert (same_record(departing_record, records[departing]));
       departs_in_order :
       assert (!tracked_depart || departing == tracked_entry_q && same_record(
           records[departing], tracked_record_q

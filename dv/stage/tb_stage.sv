@@ -122,6 +122,8 @@ module tb_stage;
   ecc_event_t stage_event;
   logic plain_applied;
   ecc_event_t plain_event;
+  mark_t stage_settled;
+  mark_t plain_settled;
 
   hv_stage dut (
       .clk(clk),
@@ -143,7 +145,9 @@ module tb_stage;
       .inject_arm(inject_arm),
       .inject(inject),
       .inject_applied(stage_applied),
-      .ecc_event(stage_event)
+      .ecc_event(stage_event),
+      .marks('0),
+      .settled(stage_settled)
   );
 
   hv_stage #(
@@ -168,7 +172,9 @@ module tb_stage;
       .inject_arm(inject_arm),
       .inject(inject),
       .inject_applied(plain_applied),
-      .ecc_event(plain_event)
+      .ecc_event(plain_event),
+      .marks('0),
+      .settled(plain_settled)
   );
 
   // The chain runs without injections
