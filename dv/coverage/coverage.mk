@@ -25,7 +25,8 @@ COVERAGE_EXPECTED := most_records_held \
   ecc_corrected_window16 ecc_corrected_window32 ecc_corrected_window48 ecc_corrected_record \
   ecc_corrected_control ecc_uncorrectable_window16 ecc_uncorrectable_window32 \
   ecc_uncorrectable_window48 ecc_uncorrectable_record ecc_uncorrectable_control \
-  ecc_inject_stalled ecc_inject_last_slot
+  ecc_inject_stalled ecc_inject_last_slot gate_stage_settled gate_stage_skipped gate_mark_on_arrival \
+  gate_mark_advance_before_start gate_mark_advance_after_start
 COVERAGE_TESTS = $(sort $(filter-out $(COVERAGE_NO_DATA),$(TESTS)))
 
 .PHONY: coverage
