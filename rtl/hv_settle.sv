@@ -1,10 +1,11 @@
 // Settle detector of one stage
 //
-// Each processed check slot is judged in the advance after its update: a row fails when a present
-// edge inside the frame changed its hard decision, or when one of its checks is odd over the hard
-// decisions just written. Forced positions count as zeros and never as changed, so the forced mask
-// is rotated into check order with the row's rotations. A frame whose slots all passed is named on
-// the stage's mark channel for one advance, MARK_STAGE_STEPS advances after its last slot entered.
+// The lanes of each processed check slot that count are registered in the advance after its
+// update, and in the next one the slot fails when a present edge inside the frame changed its hard
+// decision or one of its checks is odd over the hard decisions just written. Forced positions count
+// as zeros and never as changed, so the forced mask is rotated into check order with the row's
+// rotations. A frame whose slots all passed is named on the stage's mark channel for one advance,
+// MARK_STAGE_STEPS advances after its last slot entered.
 module hv_settle
   import hv_pkg::*;
   import hv_stage_pkg::*;
@@ -62,14 +63,13 @@ module hv_settle
     end
   end
 
-  // Row judgement
-  logic [ROWS-1:0] row_failed;
+  // Lanes of each row that count, their written decisions and their changes, registered
+  logic [ROWS-1:0][SLOT_SYMBOLS-1:0] hard_q;
+  logic [ROWS-1:0][SLOT_SYMBOLS-1:0] changed_q;
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     logic [SLOT_SYMBOLS-1:0] forced_check;
     logic [SLOT_SYMBOLS-1:0] counted;
-    logic [SLOT_SYMBOLS-1:0] hard;
-    logic [KSELS-1:0] odd;
 
     hv_shift_net #(
         .WIDTH  (1),
@@ -89,21 +89,21 @@ module hv_settle
         end
         counted[symbol] = in_use_of[ksel] && !forced_check[symbol];
       end
-      hard = written_negative[row] & counted;
-      for (int kind = 0; kind < KSELS; kind++) begin
-        odd[kind] = odd_check(hard, ksel_e'(kind));
-      end
     end
 
-    assign row_failed[row] = odd[ksel] ||
-        |((written_negative[row] ^ read_negative_q[READ_STEPS-1][row]) & counted);
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        hard_q[row] <= written_negative[row] & counted;
+        changed_q[row] <= (written_negative[row] ^ read_negative_q[READ_STEPS-1][row]) & counted;
+      end
+    end
   end
 
   // Judged slot
   logic judged_valid;
   logic judged_first;
   logic judged_last;
-  logic judged_failed;
+  ksel_e judged_ksel;
   frame_number_t judged_number;
 
   always_ff @(posedge clk) begin
@@ -111,14 +111,27 @@ module hv_settle
       judged_valid  <= 1'b0;
       judged_first  <= 1'b0;
       judged_last   <= 1'b0;
-      judged_failed <= 1'b0;
+      judged_ksel   <= KSEL_6;
       judged_number <= '0;
     end else if (advance) begin
       judged_valid  <= slot_valid && !skip;
       judged_first  <= slot_first;
       judged_last   <= slot_last;
-      judged_failed <= |row_failed;
+      judged_ksel   <= ksel;
       judged_number <= number;
+    end
+  end
+
+  logic judged_failed;
+
+  always_comb begin
+    logic [KSELS-1:0] odd;
+    judged_failed = |changed_q;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int kind = 0; kind < KSELS; kind++) begin
+        odd[kind] = odd_check(hard_q[row], ksel_e'(kind));
+      end
+      judged_failed |= odd[judged_ksel];
     end
   end
 
