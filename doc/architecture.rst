@@ -276,6 +276,80 @@ own, so both bits stay clear. Without the option ``hv_ecc_regs`` is not built,
 the four registers read zero, and the three interrupt enables are held at
 zero.
 
+Stage gating
+------------
+
+At the working point most frames are codewords after a few stages. With GATE
+set in its profile a frame that one stage finds settled is skipped by the
+stages that have not started it yet, and those stages then hold their datapath
+registers instead of repeating work that cannot change the result.
+
+Settling
+~~~~~~~~
+
+``hv_settle`` in every stage judges each processed check slot from signals the
+rows already have. The sign of each rotated posterior (the value the update
+read) is delayed four advances to the update step and compared there with the
+sign of the updated posterior, and the updated signs also feed one parity per
+check. The forced mask is in natural order, so a one-bit copy of the rotator
+turns it into check order with the rotations of the restore step. The lanes
+that count (present, inside the frame, not forced) are registered one advance
+after the update, and the next advance reduces them to one failed bit per slot
+and ORs it into the frame's verdict, which restarts at the first slot. When the
+last slot of a processed frame passes, the stage drives its mark channel for
+one advance with the frame's number, nine advances after that slot entered.
+None of this is on the eight-advance loop, and a stage judges every frame
+whatever its GATE.
+
+Marks
+~~~~~
+
+``hv_frame_sched`` numbers every frame that carries a record into the chain
+with a 6-bit count. An error marker takes one slot and no number, so any
+number of invalid descriptors between two frames leaves their numbers one
+apart. At most 31 frames of 32 slots fit in the chain, so a number is never
+shared by two frames in flight.
+
+``hv_stage_chain`` gives stages 0 to 10 a channel each, registered once per
+advance, so a mark reaches the record places V = 11 advances after the frame's
+last slot entered the settling stage. A shared channel would have delayed one
+of two marks raised in the same advance, which happens whenever back-to-back
+frames of N = L finish together. Stage t compares the channels of stages 0 to
+t with the number of every held record in its queue and of the record
+arriving from stage t - 1, and a match sets the record's marked bit. The copy
+that leaves with a frame's first slot carries the mark, including one that
+arrives in the advance it leaves, so the record is marked in every place it
+can be (the settling stage's own queue, a later stage's queue, or between two
+stages).
+
+Skipping
+~~~~~~~~
+
+A stage decides when a frame's record is pushed: it skips the frame if GATE is
+set and the record came in marked or is marked in that advance. The decision
+holds for all the frame's slots and travels in the step pipeline as one bit.
+A skipped check slot has every tap outside the frame, so the window reads and
+writes nothing for it except the slot's own word, which it writes once, eight
+advances after entry, from the entry line. That is the same write a column
+without a delay-0 tap gets today, so the banking rule holds across every
+boundary between processed and skipped frames. The slot leaves at age W
+unchanged, and its record codewords are written as zeros.
+
+The rows' input registers (rotated posteriors and old check-to-variable
+messages) load only for a processed slot. Their enable is a register of its
+own, set one cycle ahead from the skip bit that will be in the read step, so
+the advance's fan-out does not grow. With these held, the v2c, check node and
+update registers reload the values they hold and do not toggle, and the
+rotator's input is forced to zero. A skipping stage increments the record's
+skipped count, which reaches the syndrome unit with the frame. A stage that
+started a frame before its mark arrived finishes it, so the rule in the
+specification is exact in advances and does not depend on stalls.
+
+The syndrome unit gives every symbol of a frame with a nonzero skipped count
+the largest reliability, so its soft values are +7 or -7. The egress puts
+12 minus the skipped count into status bits 47:44 and passes the count to the
+STAGES_SKIPPED counter.
+
 Syndrome and egress
 -------------------
 
