@@ -59,6 +59,7 @@ module hv_commit
   localparam int unsigned CFG_MODULUS_LSB = 8;
   localparam int unsigned CFG_OFFSET_LSB = 16;
   localparam int unsigned CFG_SOFT_SHIFT_LSB = 20;
+  localparam int unsigned CFG_GATE_BIT = 24;
 
   // Rules, numbered from 1 in the status
   localparam int unsigned RULES = 7;
@@ -208,6 +209,7 @@ module hv_commit
   ksel_e staged_ksel_q;
   logic [OFFSET_W-1:0] staged_offset_q;
   logic [SOFT_SHIFT_W-1:0] staged_soft_shift_q;
+  logic staged_gate_q;
   logic [MODULUS_W-1:0] staged_modulus_q;
   delay_t [ROWS-1:0][MAX_COLUMNS-1:0] staged_delay_q;
   rotation_t [ROWS-1:0][MAX_COLUMNS-1:0] staged_rotation_q;
@@ -290,6 +292,7 @@ module hv_commit
       staged_modulus_q <= read_data[CFG_MODULUS_LSB+:MODULUS_W];
       staged_offset_q <= read_data[CFG_OFFSET_LSB+:OFFSET_W];
       staged_soft_shift_q <= read_data[CFG_SOFT_SHIFT_LSB+:SOFT_SHIFT_W];
+      staged_gate_q <= read_data[CFG_GATE_BIT];
       degree_used_q <= COLUMNS_USED[read_data[CFG_KSEL_LSB+:2]];
       degree_parity_q <= PARITY_COLUMNS[read_data[CFG_KSEL_LSB+:2]];
     end
@@ -539,6 +542,7 @@ module hv_commit
   assign store_bank = bank_q;
   assign store_profile = data_profile_q;
   assign store_enable = enable_q;
+  assign store_data.gate = staged_gate_q;
   assign store_data.ksel = staged_ksel_q;
   assign store_data.offset = staged_offset_q;
   assign store_data.soft_shift = staged_soft_shift_q;

@@ -93,7 +93,7 @@ module hv_regs
   localparam logic [IRQ_SOURCES-1:0] IRQ_ENABLE_RESET = 12'hDDE & IRQ_PRESENT;
 
   // Counters in address order
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNT_DEC_FRAMES = 0;
   localparam int unsigned COUNT_DEC_UNCORRECT = 1;
@@ -106,10 +106,12 @@ module hv_regs
   localparam int unsigned COUNT_ENC_MISSING = 8;
   localparam int unsigned COUNT_CORRECTED_ONES = 9;
   localparam int unsigned COUNT_CORRECTED_ZEROS = 10;
+  localparam int unsigned COUNT_STAGES_SKIPPED = 11;
 
   // Identification
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
   localparam bit ABSENT_ENTRIES = 1'b1;
+  localparam bit STAGE_GATING = 1'b1;
 
   function automatic logic [KSELS-1:0] supported_columns();
     logic [KSELS-1:0] supported;
@@ -118,7 +120,8 @@ module hv_regs
   endfunction
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
-    2'd0,
+    1'b0,
+    STAGE_GATING,
     ECC_EN,
     ABSENT_ENTRIES,
     supported_columns(),
@@ -492,6 +495,7 @@ module hv_regs
     count_increment[COUNT_ENC_MISSING] = COUNT_W'(enc_present && enc_events.events.enc_tlast_missing);
     count_increment[COUNT_CORRECTED_ONES] = corrected_events.corrected_ones;
     count_increment[COUNT_CORRECTED_ZEROS] = corrected_events.corrected_zeros;
+    count_increment[COUNT_STAGES_SKIPPED] = COUNT_W'(dec_events.events.dec_skipped);
   end
 
   if (STATS_EN) begin : g_counters

@@ -19,19 +19,22 @@ module tb_regs;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAGES_SKIPPED = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_TABLE = 12'h800;
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned CORRECTED_ONES = 9;
   localparam int unsigned CORRECTED_ZEROS = 10;
+  localparam int unsigned STAGES_SKIPPED = 11;
+  localparam int unsigned DEC_EVENT_BITS = 5 + STAGE_COUNT_W;
   localparam logic [APB_DATA_W-1:0] COUNTER_MAX = 32'hFFFF_FFFF;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h3BFC_1F30;
-  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1B0C_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h7BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h5B0C_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h3FFC_3F90;
-  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h1F0C_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_ALL_OPTIONS = 32'h7FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_NO_OPTIONS = 32'h5F0C_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] CTRL_COMMIT = 32'h1;
   localparam logic [APB_DATA_W-1:0] CTRL_CLEAR_COUNTERS = 32'h2;
@@ -105,6 +108,7 @@ module tb_regs;
     int modulus;
     int offset;
     int soft_shift;
+    bit gate;
     int mother[ROWS][MAX_COLUMNS];
     int rotation[ROWS][MAX_COLUMNS];
   } profile_image_t;
@@ -351,6 +355,7 @@ module tb_regs;
     image.modulus = modulus;
     image.offset = offset;
     image.soft_shift = (offset + variant) % (MAX_SOFT_SHIFT + 1);
+    image.gate = (offset + variant) % 3 == 1;
     delta = delta_of_ksel(ksel);
     for (int k = 0; k < MAX_COLUMNS; k++) begin
       if (k < columns_of_ksel(ksel)) begin
@@ -519,6 +524,7 @@ module tb_regs;
       value[14:8] = 7'(image.modulus);
       value[18:16] = 3'(image.offset);
       value[22:20] = 3'(image.soft_shift);
+      value[24] = image.gate;
     end else if (word < ROTATION_FIRST_WORD) begin
       for (int b = 0; b < 4; b++) begin
         entry = (word - DELAY_FIRST_WORD) * 4 + b;
@@ -599,6 +605,7 @@ module tb_regs;
             "%s: offset %0d", where, compiled.offset));
       check(int'(compiled.soft_shift) == image.soft_shift, $sformatf(
             "%s: soft shift %0d", where, compiled.soft_shift));
+      check(compiled.gate == image.gate, $sformatf("%s: gate %0b", where, compiled.gate));
       for (int j = 0; j < ROWS; j++) begin
         for (int k = 0; k < columns_of_ksel(image.ksel); k++) begin
           reduced = image.mother[j][k] % image.modulus;
@@ -678,10 +685,9 @@ module tb_regs;
   endfunction
 
   task automatic count_events(event_t dec_event, event_t enc_event, int ones, int zeros);
-    logic [COUNTERS-1:0] fired;
+    logic [CORRECTED_ONES-1:0] fired;
     pulse(dec_event, enc_event, ones, zeros);
     fired = {
-      2'b00,
       enc_event.enc_tlast_missing,
       enc_event.enc_tlast_early,
       enc_event.enc_desc_invalid,
@@ -695,8 +701,10 @@ module tb_regs;
     for (int c = 0; c < CORRECTED_ONES; c++) begin
       expected_count[c] = saturate(expected_count[c], int'(fired[c]));
     end
-    expected_count[CORRECTED_ONES]  = saturate(expected_count[CORRECTED_ONES], ones);
+    expected_count[CORRECTED_ONES] = saturate(expected_count[CORRECTED_ONES], ones);
     expected_count[CORRECTED_ZEROS] = saturate(expected_count[CORRECTED_ZEROS], zeros);
+    expected_count[STAGES_SKIPPED] =
+        saturate(expected_count[STAGES_SKIPPED], int'(dec_event.dec_skipped));
   endtask
 
   task automatic expect_counters();
@@ -735,7 +743,7 @@ module tb_regs;
     // Unmapped addresses read zero with an error and take no write
     expect_word(12'h018, '0, 1);
     expect_word(12'h01C, '0, 1);
-    expect_word(12'h04C, '0, 1);
+    expect_word(12'h050, '0, 1);
     expect_word(12'h100, '0, 1);
     expect_word(12'h7FC, '0, 1);
     write_word(12'h018, '1, 4'hF, 1);
@@ -1242,6 +1250,7 @@ module tb_regs;
     all_dec.dec_desc_invalid = 1;
     all_dec.dec_tlast_early = 1;
     all_dec.dec_tlast_missing = 1;
+    all_dec.dec_skipped = STAGE_COUNT_W'(STAGES - 1);
     all_enc = '0;
     all_enc.enc_frame = 1;
     all_enc.enc_desc_invalid = 1;
@@ -1254,13 +1263,23 @@ module tb_regs;
     write_word(ADDR_IRQ_STATUS, IRQ_ALL);
     write_word(ADDR_IRQ_STATUS, IRQ_ALL, 4'hF, 0, MINIMAL);
 
-    // Each event alone, a few times each
+    // Each event alone, a few times each. The skipped-stage count takes the bits after the five
+    // decoder flags, one at a time.
     for (int e = 0; e < $bits(event_t); e++) begin
       for (int n = 0; n <= e; n++) begin
-        if (e < 5) count_events(one_event(e), none, 0, 0);
+        if (e < DEC_EVENT_BITS) count_events(one_event(e), none, 0, 0);
         else count_events(none, one_event(e), 0, 0);
       end
     end
+    // Every number of skipped stages that a decoded frame can have
+    for (int skipped = 0; skipped < STAGES; skipped++) begin
+      event_t frame;
+      frame = '0;
+      frame.dec_frame = 1'b1;
+      frame.dec_skipped = STAGE_COUNT_W'(skipped);
+      count_events(frame, none, 0, 0);
+    end
+    expect_word(ADDR_STAGES_SKIPPED, expected_count[STAGES_SKIPPED]);
     count_events(all_dec, all_enc, SLOT_SYMBOLS, 1);
     count_events(none, none, 17, SLOT_SYMBOLS);
     count_events(all_dec, none, 0, 0);
@@ -1486,7 +1505,7 @@ module tb_regs;
     expect_word(ADDR_ECC_CAPTURE, '0, 0, MINIMAL);
     expect_word(ADDR_ECC_INJECT, '0, 0, MINIMAL);
     for (int u = 0; u < UNITS; u++) begin
-      for (int address = 'h04C; address < 'h060; address += 4) begin
+      for (int address = 'h050; address < 'h060; address += 4) begin
         expect_word(APB_ADDR_W'(address), '0, 1, u);
       end
       expect_word(12'h070, '0, 1, u);
