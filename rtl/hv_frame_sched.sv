@@ -258,6 +258,24 @@ module hv_frame_sched
     end
   end
 
+  // Frame numbers, counted over the frames that carry a record into the chain. An error marker
+  // takes none and carries zero.
+  frame_number_t frame_number_q;
+  frame_record_t chain_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_number_q <= '0;
+    end else if (record_valid_q && !next_record.record.error) begin
+      frame_number_q <= frame_number_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    chain_record = next_record.record;
+    chain_record.number = next_record.record.error ? '0 : frame_number_q;
+  end
+
   // Outputs
   assign record_pop = record_valid_q;
 
@@ -267,7 +285,7 @@ module hv_frame_sched
   assign ingress.tag = tag_q;
   assign ingress.forced = forced_q;
   assign ingress.record_valid = record_valid_q;
-  assign ingress.record = next_record.record;
+  assign ingress.record = chain_record;
 
   assign flow.advance_next = advance_next;
   assign advance = advance_q;

@@ -116,8 +116,10 @@ package sched_ref_pkg;
     columns = check_degree(ksel);
     modulus = $urandom_range(MAX_MEMORY + 1, 28);
 
+    profile.gate = 1'($urandom);
     profile.ksel = ksel;
     profile.offset = OFFSET_W'($urandom);
+    profile.soft_shift = SOFT_SHIFT_W'($urandom_range(MAX_SOFT_SHIFT, 0));
     profile.modulus = MODULUS_W'(modulus);
     for (int unsigned column = 0; column < MAX_COLUMNS; column++) begin
       int unsigned delay[ROWS];
@@ -194,7 +196,8 @@ package sched_ref_pkg;
 
   // The slots entering the chain follow from the accepted descriptors and LLR slots alone: an
   // invalid descriptor gives one error marker and owes the discard of the slots through the next
-  // tlast, an early tlast is followed by pads, and a missing tlast owes a discard.
+  // tlast, an early tlast is followed by pads, and a missing tlast owes a discard. Frames are
+  // numbered from reset, error markers are not.
   class frame_reference;
     bit shortening;
     accepted_descriptor_t descriptors[$];
@@ -203,6 +206,7 @@ package sched_ref_pkg;
 
     bit in_frame;
     frame_record_t record;
+    frame_number_t number;
     int unsigned next_index;
     bit padding;
     int unsigned owed_discards;
@@ -224,6 +228,7 @@ package sched_ref_pkg;
       next_index = 0;
       padding = 1'b0;
       owed_discards = 0;
+      number = '0;
     endfunction
 
     function void add_descriptor(accepted_descriptor_t descriptor);
@@ -277,6 +282,8 @@ package sched_ref_pkg;
           owed_discards++;
           return 1'b1;
         end
+        record.number = number;
+        number++;
         in_frame = 1'b1;
         next_index = 0;
         padding = 1'b0;

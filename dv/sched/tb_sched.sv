@@ -15,6 +15,8 @@ module tb_sched
   localparam int unsigned UTILIZATION_FRAMES = 40;
   localparam int unsigned UTILIZATION_LENGTH = 256;
   localparam int unsigned SHORT_FRAMES = 100;
+  localparam int unsigned NUMBERED_LENGTH = 64;
+  localparam int unsigned MARKER_RUNS[2] = '{31, 32};
   localparam real UTILIZATION_TARGET = 0.98;
 
   typedef enum {
@@ -141,6 +143,11 @@ module tb_sched
   int unsigned idle_cycles;
   longint unsigned last_stall_cycle;
   int unsigned latency_checks;
+
+  // Frame numbers and error markers seen while numbering is watched
+  bit numbering;
+  frame_number_t numbers_seen[$];
+  int unsigned numbering_markers;
 
   // Utilization
   bit measuring;
@@ -488,6 +495,13 @@ module tb_sched
             end
             latency_checks += int'(exact);
           end
+          if (numbering && chain_in.record_valid) begin
+            if (chain_in.tag.first) begin
+              numbers_seen.push_back(chain_in.record.number);
+            end else begin
+              numbering_markers++;
+            end
+          end
           seen_markers += int'(expected.tag.error);
           seen_frames += int'(expected.tag.first);
           seen_early += int'(expected.tag.tlast_early);
@@ -582,6 +596,74 @@ module tb_sched
     $display("%s done at cycle %0d", phase, cycle);
   endtask
 
+  // Frame numbers across long runs of error markers: each frame takes the next number, and no
+  // marker takes one
+  task automatic check_numbering();
+    descriptor_t descriptor;
+    int profile_index;
+    int unsigned markers;
+
+    profile_index = -1;
+    for (int unsigned p = 0; p < PROFILES; p++) begin
+      if (profile_index < 0 && table_enabled[active_bank][p]) begin
+        profile_index = int'(p);
+      end
+    end
+    if (profile_index < 0) begin
+      write_table(int'(active_bank), 0, 1'b1);
+      profile_index = 0;
+    end
+
+    numbers_seen.delete();
+    numbering_markers = 0;
+    numbering = 1'b1;
+    markers = 0;
+    for (int unsigned frame = 0; frame <= $size(MARKER_RUNS); frame++) begin
+      descriptor = '0;
+      descriptor.tag = TAG_W'($urandom);
+      descriptor.profile = PROFILE_W'(profile_index);
+      descriptor.length = FRAME_LEN_W'(NUMBERED_LENGTH);
+      desc_queue.push_back(descriptor);
+      queue_packet(NUMBERED_LENGTH);
+      if (frame < $size(MARKER_RUNS)) begin
+        repeat (MARKER_RUNS[frame]) begin
+          descriptor = '0;
+          descriptor.tag = TAG_W'($urandom);
+          descriptor.length = FRAME_LEN_W'(MIN_FRAME - 1);
+          desc_queue.push_back(descriptor);
+          queue_packet(1);
+        end
+        markers += MARKER_RUNS[frame];
+      end
+    end
+    wait_until_drained("frame numbers across error markers");
+    numbering = 1'b0;
+
+    $display("frame numbers %p around %0d error markers", numbers_seen, numbering_markers);
+    if (numbers_seen.size() != $size(MARKER_RUNS) + 1 || numbering_markers != markers) begin
+      fail($sformatf(
+           "%0d frames and %0d error markers seen, expected %0d and %0d",
+           numbers_seen.size(),
+           numbering_markers,
+           $size(
+               MARKER_RUNS
+           ) + 1,
+           markers
+           ));
+    end else begin
+      for (int unsigned frame = 1; frame < numbers_seen.size(); frame++) begin
+        if (numbers_seen[frame] != numbers_seen[frame-1] + 1'b1) begin
+          fail($sformatf(
+               "frame number %0d after %0d and %0d error markers",
+               numbers_seen[frame],
+               numbers_seen[frame-1],
+               MARKER_RUNS[frame-1]
+               ));
+        end
+      end
+    end
+  endtask
+
   // Back-to-back frames from reset, with both streams always valid and credit always high
   task automatic measure_utilization(int unsigned length, int unsigned frames);
     real utilization;
@@ -618,6 +700,8 @@ module tb_sched
     latency_checks = 0;
     measuring = 1'b0;
     measured_slots = 0;
+    numbering = 1'b0;
+    numbering_markers = 0;
     desc_fired = 1'b0;
     llr_fired = 1'b0;
     desc_tvalid = 1'b0;
@@ -694,6 +778,8 @@ module tb_sched
     repeat (STALL_CYCLES) @(negedge clk);
     stall_credit = 1'b0;
     wait_until_drained("invalid burst with the egress stalled");
+
+    check_numbering();
 
     // Utilization with back-to-back frames of random profiles and the egress always ready: the
     // target with 256-slot frames, and no gap with the shortest frames either

@@ -15,13 +15,16 @@ module hv_frame_sched_checker
     input logic advance_next,
     input logic advance,
 
-    input logic                        take,
-    input logic                        discard,
-    input slot_tag_t                   tag,
-    input logic                        record_valid,
-    input logic                        record_error,
-    input logic      [FRAME_LEN_W-1:0] record_length,
-    input logic                        held_one,
+    input logic                            take,
+    input logic                            discard,
+    input slot_tag_t                       tag,
+    input logic                            record_valid,
+    input logic                            record_error,
+    input logic          [FRAME_LEN_W-1:0] record_length,
+    input frame_number_t                   record_number,
+    input logic                            record_marked,
+    input stage_count_t                    record_skipped,
+    input logic                            held_one,
 
     input logic in_frame,
     input logic discarding,
@@ -116,6 +119,32 @@ module hv_frame_sched_checker
   frame_state_follows_tag :
   assert property (advance && tag.valid |-> in_frame == !tag.last)
   else $error("frame state disagrees with the slot tag");
+
+  // Frame numbers: one per frame that carries a record into the chain, none for an error marker
+  frame_number_t number_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      number_q <= '0;
+    end else if (record_valid && !record_error) begin
+      number_q <= number_q + 1'b1;
+    end
+  end
+
+  frame_numbered :
+  assert property (record_valid && !record_error |-> record_number == number_q)
+  else $error("frame number %0d, expected %0d", $sampled(record_number), $sampled(number_q));
+
+  marker_unnumbered :
+  assert property (record_valid && record_error |-> record_number == '0)
+  else $error("error marker with frame number %0d", $sampled(record_number));
+
+  record_unmarked :
+  assert property (record_valid |-> !record_marked && record_skipped == '0)
+  else
+    $error(
+        "record leaves the scheduler marked or with %0d skipped stages", $sampled(record_skipped)
+    );
 
   // Slot indices count up to N - 1
   logic [SLOT_INDEX_W-1:0] expected_index_q;
