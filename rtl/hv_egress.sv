@@ -74,6 +74,7 @@ module hv_egress
     ksel_e ksel;
     logic [SLOT_INDEX_W-1:0] forced_slot;
     logic [INFO_W-1:0] forced_info;
+    stage_count_t skipped;
   } frame_t;
 
   // Advance copy
@@ -113,6 +114,7 @@ module hv_egress
         s1_frame.ksel <= decision.record.profile.ksel;
         s1_frame.forced_slot <= decision.record.forced_slot;
         s1_frame.forced_info <= decision.record.forced_info;
+        s1_frame.skipped <= decision.record.skipped;
       end
     end
   end
@@ -215,6 +217,7 @@ module hv_egress
       status.syndrome_weight = s1_weight;
       status.ecc_corrected = s1_ecc.corrected;
       status.ecc_uncorrectable = s1_ecc.uncorrectable;
+      status.stages = STAGE_COUNT_W'(STAGES) - s1_frame.skipped;
     end
   end
 
@@ -478,6 +481,9 @@ module hv_egress
         frame_events.dec_desc_invalid <= s5_beat.user.desc_invalid;
         frame_events.dec_tlast_early <= s5_beat.user.tlast_early;
         frame_events.dec_tlast_missing <= s5_beat.user.tlast_missing;
+        if (!s5_beat.user.desc_invalid) begin
+          frame_events.dec_skipped <= STAGE_COUNT_W'(STAGES) - s5_beat.user.stages;
+        end
       end
     end
   end

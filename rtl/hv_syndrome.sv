@@ -9,7 +9,8 @@
 // its frame. The tap of an absent entry reads zero, like a tap before the frame. Every stage holds
 // the record of its own slot's frame, so frames of different profiles follow each other with no
 // handover. The reliability of each symbol is its posterior magnitude shifted down by the frame's
-// SHIFT and limited to 7, and travels beside the hard decision.
+// SHIFT and limited to 7, or 7 outright in a frame that a stage skipped, and travels beside the hard
+// decision.
 module hv_syndrome
   import hv_pkg::*;
 #(
@@ -368,18 +369,23 @@ module hv_syndrome
   assign decision.ecc = s6_ecc;
 
   // Reliabilities, formed on entry with the SHIFT of the entering slot's frame and delayed with the
-  // hard decisions
+  // hard decisions. The posteriors of a skipped frame stopped growing in the stage that settled it,
+  // so its reliabilities are all at the maximum rather than scaled.
   if (SOFT_EN) begin : g_soft
     logic [SOFT_SHIFT_W-1:0] entering_shift;
+    logic entering_skipped;
     reliability_slot_t reliability_q[1:STEPS];
 
     assign entering_shift = chain_out.record_valid ? chain_out.record.profile.soft_shift :
         record_q[1].profile.soft_shift;
+    assign entering_skipped = chain_out.record_valid ? chain_out.record.skipped != '0 :
+        record_q[1].skipped != '0;
 
     always_ff @(posedge clk) begin
       if (advance) begin
         for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-          reliability_q[1][symbol] <= reliability_of(chain_out.posterior[symbol], entering_shift);
+          reliability_q[1][symbol] <= entering_skipped ? RELIABILITY_W'(RELIABILITY_MAX) :
+              reliability_of(chain_out.posterior[symbol], entering_shift);
         end
         for (int step = 2; step <= STEPS; step++) begin
           reliability_q[step] <= reliability_q[step-1];

@@ -493,6 +493,9 @@ module tb_back
   longint expected_missing;
   longint expected_ones;
   longint expected_zeros;
+  longint expected_skipped;
+  longint skipped_frames;
+  longint whole_frames;
 
   function automatic int unsigned count_ones(slot_bits_t bits);
     int unsigned count = 0;
@@ -581,6 +584,7 @@ module tb_back
     int unsigned info_symbol[$];
     int unsigned shift = $urandom_range(MAX_SOFT_SHIFT, 0);
     int unsigned ecc_odds = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4 * length, length / 2);
+    int unsigned skipped = $urandom_range(2, 0) == 0 ? $urandom_range(STAGES - 1, 1) : 0;
     ecc_flags_t frame_ecc = '0;
     slot_bits_t code[];
     slot_bits_t hard[];
@@ -650,6 +654,7 @@ module tb_back
     record.forced_info = INFO_W'(bits % info_bits);
     record.profile = profile;
     record.profile.soft_shift = SOFT_SHIFT_W'(shift);
+    record.skipped = STAGE_COUNT_W'(skipped);
     shift_frames[shift]++;
 
     for (int unsigned slot = 0; slot < length; slot++) begin
@@ -685,7 +690,9 @@ module tb_back
         if (frame_bit < bits) begin
           int unsigned slot = frame_bit / info_bits;
           int unsigned symbol = info_symbol[frame_bit%info_bits];
-          logic [SOFT_W-1:0] value = soft_of(posterior[slot][symbol], shift);
+          logic [SOFT_W-1:0] value = skipped == 0 ? soft_of(
+              posterior[slot][symbol], shift
+          ) : hard[slot][symbol] ? SOFT_W'(-RELIABILITY_MAX) : SOFT_W'(RELIABILITY_MAX);
           beat.data[offset] = hard[slot][symbol];
           soft_beat.data[SOFT_W*offset+:SOFT_W] = value;
           soft_saturated += value == SOFT_W'(RELIABILITY_MAX) || value == SOFT_W'(-RELIABILITY_MAX);
@@ -707,6 +714,7 @@ module tb_back
         beat.user.ecc_corrected = frame_ecc.corrected;
         beat.user.ecc_uncorrectable = frame_ecc.uncorrectable;
         beat.user.syndrome_weight = WEIGHT_W'(weight);
+        beat.user.stages = STAGE_COUNT_W'(STAGES - skipped);
       end
       expected_beats.push_back(beat);
     end
@@ -731,6 +739,12 @@ module tb_back
     expected_uncorrectable += weight != 0;
     expected_early += early;
     expected_missing += missing;
+    expected_skipped += 64'(skipped);
+    if (skipped != 0) begin
+      skipped_frames++;
+    end else begin
+      whole_frames++;
+    end
     ecc_frames[frame_ecc]++;
   endfunction
 
@@ -840,6 +854,7 @@ module tb_back
   slot_bits_t sent_hard[$];
   reliability_slot_t sent_reliability[$];
   logic [SOFT_SHIFT_W-1:0] chain_shift;
+  stage_count_t chain_skipped;
   latency_mark_t latency_marks[$];
   longint cycle;
   longint idle_cycles;
@@ -854,6 +869,7 @@ module tb_back
   longint seen_missing;
   longint seen_ones;
   longint seen_zeros;
+  longint seen_skipped;
   longint delivered_frames;
   longint delivered_invalid;
   longint hard_taken;
@@ -917,11 +933,12 @@ module tb_back
           slot_bits_t hard;
           reliability_slot_t reliability;
           if (chain_out.record_valid) begin
-            chain_shift = chain_out.record.profile.soft_shift;
+            chain_shift   = chain_out.record.profile.soft_shift;
+            chain_skipped = chain_out.record.skipped;
           end
           for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
             hard[symbol] = chain_out.posterior[symbol][POST_W-1];
-            reliability[symbol] =
+            reliability[symbol] = chain_skipped != '0 ? RELIABILITY_W'(RELIABILITY_MAX) :
                 RELIABILITY_W'(reliability_of(chain_out.posterior[symbol], 32'(chain_shift)));
           end
           sent_hard.push_back(hard);
@@ -966,6 +983,7 @@ module tb_back
       seen_missing += frame_events.events.dec_tlast_missing;
       seen_ones += 64'(corrected_events.corrected_ones);
       seen_zeros += 64'(corrected_events.corrected_zeros);
+      seen_skipped += 64'(frame_events.events.dec_skipped);
       if (frame_events.corrected_ones != 0 || frame_events.corrected_zeros != 0 ||
           corrected_events.events != '0) begin
         fail("counts on the wrong event source");
@@ -1108,6 +1126,7 @@ module tb_back
     expected_missing = 0;
     expected_ones = 0;
     expected_zeros = 0;
+    expected_skipped = 0;
     neighbour_valid = 1'b0;
     seen_frames = 0;
     seen_uncorrectable = 0;
@@ -1116,6 +1135,7 @@ module tb_back
     seen_missing = 0;
     seen_ones = 0;
     seen_zeros = 0;
+    seen_skipped = 0;
     delivered_frames = 0;
     delivered_invalid = 0;
   endtask
@@ -1193,6 +1213,7 @@ module tb_back
     compare_counts("missing", seen_missing, expected_missing);
     compare_counts("corrected ones", seen_ones, expected_ones);
     compare_counts("corrected zeros", seen_zeros, expected_zeros);
+    compare_counts("skipped stages", seen_skipped, expected_skipped);
   endtask
 
   initial begin
@@ -1221,6 +1242,9 @@ module tb_back
     soft_lead = 0;
     hard_lead = 0;
     chain_shift = '0;
+    chain_skipped = '0;
+    skipped_frames = 0;
+    whole_frames = 0;
     irregular_frames = 0;
     irregular_clean = 0;
     irregular_shortened = 0;
@@ -1326,6 +1350,11 @@ module tb_back
       if (soft_lead < longint'(HELD_LEAD) || hard_lead < longint'(HELD_LEAD)) begin
         fail($sformatf("a held stream let the other lead by less than %0d beats", HELD_LEAD));
       end
+    end
+    $display("frames that a stage skipped %0d, that every stage processed %0d", skipped_frames,
+             whole_frames);
+    if (skipped_frames == 0 || whole_frames == 0) begin
+      fail("no skipped frame or no frame without a skipped stage");
     end
     if (latency_checks == 0) begin
       fail("no tlast beat met the conditions of the latency check");

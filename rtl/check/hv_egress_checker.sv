@@ -118,10 +118,46 @@ module hv_egress_checker
     else $error("soft_out active in a build without soft output");
   end
 
+  // Stages in the status: none for an error frame, at least stage 0 for a decoded one
+  function automatic dec_status_t status_of(logic [DEC_USER_W-1:0] user);
+    return user;
+  endfunction
+
+  logic status_invalid;
+  stage_count_t status_stages;
+
+  assign status_invalid = status_of(dec_out_tuser).desc_invalid;
+  assign status_stages  = status_of(dec_out_tuser).stages;
+
+  stages_in_status :
+  assert property (dec_out_tvalid && dec_out_tlast |-> (status_invalid ? status_stages == '0 :
+      status_stages != '0 && 32'(status_stages) <= STAGES))
+  else
+    $error(
+        "%0d stages in the status of a frame, error frame %b",
+        $sampled(
+            status_stages
+        ),
+        $sampled(
+            status_invalid
+        )
+    );
+
   // Events
   events_with_last_beat :
   assert property (events != '0 |-> $past(push_last))
   else $error("frame event without a frame's last beat");
+
+  skipped_only_decoded :
+  assert property (events.dec_skipped != '0 |-> events.dec_frame
+      && 32'(events.dec_skipped) < STAGES)
+  else
+    $error(
+        "%0d skipped stages counted for a frame that is not a decoded one",
+        $sampled(
+            events.dec_skipped
+        )
+    );
 
   frame_or_invalid :
   assert property (!(events.dec_frame && events.dec_desc_invalid))

@@ -15,8 +15,10 @@ module hv_syndrome_checker
     input logic              [   MODULUS_W-1:0]                  chain_modulus,
     input delay_t            [        ROWS-1:0][MAX_COLUMNS-1:0] chain_delay,
     input rotation_t         [        ROWS-1:0][MAX_COLUMNS-1:0] chain_rotation,
+    input stage_count_t                                          chain_skipped,
     input slot_tag_t                                             decision_tag,
     input logic                                                  decision_record_valid,
+    input stage_count_t                                          decision_skipped,
     input logic              [SLOT_SYMBOLS-1:0]                  decision_hard,
     input reliability_slot_t                                     decision_reliability,
     input logic              [    WEIGHT_W-1:0]                  decision_weight,
@@ -121,6 +123,10 @@ module hv_syndrome_checker
   ))
   else $error("frame profile breaks a table rule the history banks rely on");
 
+  skipped_below_stages :
+  assert property (advance && chain_tag.valid && chain_tag.first |-> 32'(chain_skipped) < STAGES)
+  else $error("frame skipped by %0d stages, stage 0 never skips", $sampled(chain_skipped));
+
   // Registered outputs
   decision_holds :
   assert property (!advance |=> $stable(
@@ -128,7 +134,29 @@ module hv_syndrome_checker
   ))
   else $error("decision changed without an advance");
 
-  if (!SOFT_EN) begin : g_no_soft
+  // Every symbol of a skipped frame leaves with the largest reliability
+  if (SOFT_EN) begin : g_soft
+    logic frame_skipped_q;
+    logic frame_skipped;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        frame_skipped_q <= 1'b0;
+      end else if (decision_record_valid) begin
+        frame_skipped_q <= decision_skipped != '0;
+      end
+    end
+
+    assign frame_skipped = decision_record_valid ? decision_skipped != '0 : frame_skipped_q;
+
+    skipped_at_maximum :
+    assert property (decision_tag.valid && frame_skipped |->
+        decision_reliability == {SLOT_SYMBOLS{RELIABILITY_W'(RELIABILITY_MAX)}})
+    else $error("reliability below the maximum in a skipped frame");
+  end else begin : g_no_soft
+    logic unused_skipped;
+    assign unused_skipped = ^decision_skipped;
+
     reliability_absent :
     assert property (disable iff (1'b0) decision_reliability == '0)
     else $error("reliability in a build without soft output");
