@@ -154,6 +154,11 @@ void hv_build_default(hv_build *build, int layout) {
   build->shortening = 1;
 }
 
+int hv_stage_spacing(const hv_build *build) {
+  int window = 4 * ((build->max_memory + 16) / 4);
+  return window + 4;
+}
+
 int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_profile *profile) {
   uint32_t config = words[0];
   profile->enabled = int(config & 1);
@@ -161,6 +166,7 @@ int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_pr
   profile->modulus = int((config >> 8) & 0x7f);
   profile->offset = int((config >> 16) & 7);
   profile->shift = int((config >> 20) & 7);
+  profile->gate = int((config >> 24) & 1);
 
   for (int j = 0; j < HV_ROWS; j++) {
     for (int k = 0; k < HV_MAX_COLUMNS; k++) {

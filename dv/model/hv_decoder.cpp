@@ -33,9 +33,9 @@ struct Summary {
   }
 };
 
-// One stage over the frame. A check slot reads all its posteriors before it writes any, so it is
-// processed at once even for a table whose variables would collide.
-void run_stage(const Code &code, int length, const uint8_t *forced, int *posterior, const hv_check_record *old_records,
+// One stage over the frame, returning its settle verdict. A check slot reads all its posteriors
+// before it writes any, so it is processed at once even for a table whose variables would collide.
+bool run_stage(const Code &code, int length, const uint8_t *forced, int *posterior, const hv_check_record *old_records,
                hv_check_record *new_records) {
   const int symbols = code.symbols;
   const int columns = code.columns;
@@ -45,6 +45,7 @@ void run_stage(const Code &code, int length, const uint8_t *forced, int *posteri
 
   // A zero record gives zero old messages, as stage 0 requires
   static const hv_check_record zero_record{};
+  bool settled = true;
 
   for (int x = 0; x < length; x++) {
     const hv_check_record &old_record = old_records ? old_records[x] : zero_record;
@@ -92,19 +93,28 @@ void run_stage(const Code &code, int length, const uint8_t *forced, int *posteri
       }
     }
 
-    // Posterior updates
+    // Posterior updates and the settle verdict. A forced position keeps 127 and counts as 0.
     for (int j = 0; j < HV_ROWS; j++) {
       for (int d = 0; d < code.delta; d++) {
         Summary summary(record, j, d, code.delta, code.offset);
         int *edge_index = &index[size_t(j * code.delta + d) * columns];
         int *edge_difference = &difference[size_t(j * code.delta + d) * columns];
-        for (int k = 0; k < columns; k++)
-          if (edge_index[k] >= 0) edge_difference[k] = saturate(edge_difference[k] + summary.message(k), kPosteriorMax);
+        int check = 0;
+        for (int k = 0; k < columns; k++) {
+          if (edge_index[k] < 0) continue;
+          edge_difference[k] = saturate(edge_difference[k] + summary.message(k), kPosteriorMax);
+          if (forced[edge_index[k]]) continue;
+          int decision = edge_difference[k] < 0;
+          check ^= decision;
+          if (decision != (posterior[edge_index[k]] < 0)) settled = false;
+        }
+        if (check) settled = false;
       }
     }
     for (size_t n = 0; n < index.size(); n++)
       if (index[n] >= 0 && !forced[index[n]]) posterior[index[n]] = difference[n];
   }
+  return settled;
 }
 
 std::vector<int> initial_posterior(const Code &code, const Geometry &geometry, const int8_t *llr,
@@ -122,16 +132,23 @@ using namespace hv;
 
 extern "C" {
 
-void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length, int shorten,
-                    const int8_t *posterior_in, const hv_check_record *record_in, int8_t *posterior_out,
-                    hv_check_record *record_out) {
+int hv_stage_frame_settle(const hv_build *build, const hv_profile *profile, int length, int shorten,
+                          const int8_t *posterior_in, const hv_check_record *record_in, int8_t *posterior_out,
+                          hv_check_record *record_out) {
   Code code = make_code(*build, *profile);
   Geometry geometry = make_geometry(code, length, shorten);
   std::vector<uint8_t> forced = forced_symbols(code, geometry);
 
   std::vector<int> posterior(posterior_in, posterior_in + size_t(length) * code.symbols);
-  run_stage(code, length, forced.data(), posterior.data(), record_in, record_out);
+  bool settled = run_stage(code, length, forced.data(), posterior.data(), record_in, record_out);
   for (size_t n = 0; n < posterior.size(); n++) posterior_out[n] = int8_t(posterior[n]);
+  return settled ? 1 : 0;
+}
+
+void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length, int shorten,
+                    const int8_t *posterior_in, const hv_check_record *record_in, int8_t *posterior_out,
+                    hv_check_record *record_out) {
+  hv_stage_frame_settle(build, profile, length, shorten, posterior_in, record_in, posterior_out, record_out);
 }
 
 int hv_soft_value(int posterior, int shift) {
@@ -147,6 +164,7 @@ void hv_decode(const hv_build *build, const hv_profile *profile, int length, int
 void hv_decode_soft(const hv_build *build, const hv_profile *profile, int length, int shorten, const int8_t *llr,
                     uint8_t *info, int8_t *posterior_out, int8_t *soft, hv_frame_status *status) {
   std::memset(status, 0, sizeof *status);
+  status->settled_stage = -1;
   int user_bits = 0;
   if (hv_frame_geometry(build, profile, length, shorten, nullptr, nullptr, &user_bits) != 0) {
     status->desc_invalid = 1;
@@ -158,16 +176,28 @@ void hv_decode_soft(const hv_build *build, const hv_profile *profile, int length
   std::vector<uint8_t> forced = forced_symbols(code, geometry);
   std::vector<int> posterior = initial_posterior(code, geometry, llr, forced.data());
 
-  // Stages
+  // Stages. A stage far enough behind the lowest settling stage skips the frame, keeping its
+  // posteriors and storing zero records.
   std::vector<hv_check_record> records_a(length);
   std::vector<hv_check_record> records_b(length);
   hv_check_record *old_records = nullptr;
   hv_check_record *new_records = records_a.data();
+  const long skip_distance = long(length) - 1 + HV_MARK_DELAY;
+  const int spacing = hv_stage_spacing(build);
   for (int n = 0; n < build->stages; n++) {
-    run_stage(code, length, forced.data(), posterior.data(), old_records, new_records);
+    int settled = status->settled_stage;
+    bool skip = profile->gate && settled >= 0 && long(n - settled) * spacing >= skip_distance;
+    if (skip) {
+      std::memset(new_records, 0, sizeof(hv_check_record) * size_t(length));
+    } else {
+      bool settles = run_stage(code, length, forced.data(), posterior.data(), old_records, new_records);
+      status->stages++;
+      if (settles && settled < 0) status->settled_stage = n;
+    }
     old_records = new_records;
     new_records = new_records == records_a.data() ? records_b.data() : records_a.data();
   }
+  bool skipped = status->stages < build->stages;
   if (posterior_out)
     for (size_t n = 0; n < posterior.size(); n++) posterior_out[n] = int8_t(posterior[n]);
 
@@ -188,7 +218,9 @@ void hv_decode_soft(const hv_build *build, const hv_profile *profile, int length
     long slot = b / code.info_per_slot;
     long symbol = slot * code.symbols + code.info_symbol[b % code.info_per_slot];
     if (get_bit(hard.data(), symbol)) put_bit(info, b, 1);
-    if (soft) soft[b] = int8_t(hv_soft_value(posterior[size_t(symbol)], profile->shift));
+    if (!soft) continue;
+    int value = posterior[size_t(symbol)];
+    soft[b] = int8_t(skipped ? (value < 0 ? -kSoftMax : kSoftMax) : hv_soft_value(value, profile->shift));
   }
 
   status->syndrome_weight = hv_syndrome_weight(build, profile, length, hard.data());

@@ -10,6 +10,9 @@ extern "C" {
 
 enum { HV_ROWS = 3, HV_MAX_COLUMNS = 24, HV_MAX_SYMBOLS = 144, HV_MAX_GROUP_LANES = 24, HV_SHIFT_MAX = 4 };
 
+// Stage gating: mark delay V in advances
+enum { HV_MARK_DELAY = 11 };
+
 // Build size: symbols 144 with 6 lane groups and memory 63, or 48, 3 and 31
 typedef struct {
   int symbols;
@@ -26,6 +29,7 @@ typedef struct {
   int modulus;
   int offset;
   int shift;
+  int gate;
   int delay[HV_ROWS][HV_MAX_COLUMNS];
   int rotation[HV_ROWS][HV_MAX_COLUMNS];
 } hv_profile;
@@ -49,9 +53,14 @@ typedef struct {
   int syndrome_weight;
   long corrected_ones;
   long corrected_zeros;
+  int stages;
+  int settled_stage;
 } hv_frame_status;
 
 void hv_build_default(hv_build *build, int layout);
+
+// Stage spacing L = WINDOW + 4 in advances
+int hv_stage_spacing(const hv_build *build);
 
 // Parse a 32-word table image and reduce it. Returns 0, or the number of the first failing rule
 int hv_profile_from_words(const hv_build *build, const uint32_t words[32], hv_profile *profile);
@@ -80,7 +89,16 @@ void hv_stage_frame(const hv_build *build, const hv_profile *profile, int length
                     const int8_t *posterior_in, const hv_check_record *record_in,
                     int8_t *posterior_out, hv_check_record *record_out);
 
+// The same, returning 1 when the stage settles the frame (no update changes a hard decision and
+// every check is satisfied at its update), else 0
+int hv_stage_frame_settle(const hv_build *build, const hv_profile *profile, int length, int shorten,
+                          const int8_t *posterior_in, const hv_check_record *record_in, int8_t *posterior_out,
+                          hv_check_record *record_out);
+
 // Whole decoder: llr holds N * Z values in -16..15. info receives B bits as in hv_encode.
+// With profile->gate set, stages skip a settled frame. status->stages counts the stages that
+// processed the frame and status->settled_stage gives the lowest that settled it (-1 for none),
+// whatever the gate.
 void hv_decode(const hv_build *build, const hv_profile *profile, int length, int shorten,
                const int8_t *llr, uint8_t *info, hv_frame_status *status);
 
