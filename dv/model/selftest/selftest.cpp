@@ -39,7 +39,7 @@ bool layout_image(const TestProfile &profile) {
 void table_words(const TableFields &fields, uint32_t words[32]) {
   for (int n = 0; n < 32; n++) words[n] = 0;
   words[0] = uint32_t(fields.enable & 1) | uint32_t(fields.ksel & 3) << 4 | uint32_t(fields.modulus & 0x7f) << 8 |
-             uint32_t(fields.offset & 7) << 16 | uint32_t(fields.shift & 7) << 20;
+             uint32_t(fields.offset & 7) << 16 | uint32_t(fields.shift & 7) << 20 | uint32_t(fields.gate & 1) << 24;
   for (int j = 0; j < HV_ROWS; j++) {
     for (int k = 0; k < HV_MAX_COLUMNS; k++) {
       int byte = 4 + HV_MAX_COLUMNS * j + k;

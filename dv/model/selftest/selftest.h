@@ -35,6 +35,7 @@ struct TableFields {
   int modulus = 32;
   int offset = 1;
   int shift = 0;
+  int gate = 0;
   int mother_delay[HV_ROWS][HV_MAX_COLUMNS] = {};
   int rotation[HV_ROWS][HV_MAX_COLUMNS] = {};
 };

@@ -118,12 +118,13 @@ bool all_present(const uint32_t words[32]) {
   return true;
 }
 
-// One stage written again from the decoder arithmetic, one check at a time
+// One stage written again from the decoder arithmetic, one check at a time, with its settle verdict
 struct ReferenceStage {
   int symbols, columns, delta, offset;
   const hv_profile &profile;
   std::vector<int> posterior;
   std::vector<uint8_t> forced;
+  bool settled = true;
 
   ReferenceStage(const hv_build &build, const hv_profile &profile_in, int length, long user_bits)
       : symbols(build.symbols),
@@ -151,7 +152,7 @@ struct ReferenceStage {
   }
 
   void check(int slot, int row, int lane, const hv_check_record *old_record, hv_check_record &record,
-             std::vector<std::pair<long, int>> &writes) const {
+             std::vector<std::pair<long, int>> &writes) {
     std::vector<int> magnitude(size_t(columns), 31), sign(size_t(columns), 0), difference(size_t(columns), 0);
     std::vector<long> variable(size_t(columns), -1);
     for (int k = 0; k < columns; k++) {
@@ -178,14 +179,19 @@ struct ReferenceStage {
     record.position[row][lane] = uint8_t(position);
     record.parity[row][lane] = uint8_t(parity);
 
+    int decisions = 0;
     for (int k = 0; k < columns; k++) {
       if (variable[size_t(k)] < 0 || forced[size_t(variable[size_t(k)])]) continue;
-      int value = difference[size_t(k)] + message(record, row, lane, k);
-      writes.push_back({variable[size_t(k)], std::min(std::max(value, -127), 127)});
+      int value = std::min(std::max(difference[size_t(k)] + message(record, row, lane, k), -127), 127);
+      writes.push_back({variable[size_t(k)], value});
+      decisions ^= value < 0;
+      if ((value < 0) != (posterior[size_t(variable[size_t(k)])] < 0)) settled = false;
     }
+    if (decisions) settled = false;
   }
 
   void run(int length, const hv_check_record *old_records, hv_check_record *new_records) {
+    settled = true;
     for (int x = 0; x < length; x++) {
       std::memset(&new_records[x], 0, sizeof new_records[x]);
       std::vector<std::pair<long, int>> writes;
@@ -217,33 +223,50 @@ void test_reference_stage(Checker &checker, const std::vector<TestProfile> &prof
     long shorten = random.below(int(capacity) + 1);
     long bits = long(length) * build.symbols;
 
-    // Arbitrary posteriors and records, then the decoder's own posteriors and records at stage 1
-    for (int round = 0; round < 2; round++) {
-      std::string name = file.name + (round ? " stage 1 of a noisy frame" : " arbitrary stage input");
+    // Arbitrary posteriors and records, the decoder's own posteriors and records at stage 1, and
+    // stage 0 of a codeword, which settles
+    Random codeword_random{uint64_t(length)};
+    std::vector<uint8_t> info(size_t(capacity + 7) / 8 + 1);
+    for (auto &byte : info) byte = uint8_t(codeword_random.next());
+    std::vector<uint8_t> code(size_t(bits + 7) / 8);
+    hv_encode(&build, &profile, length, int(shorten), info.data(), code.data());
+    const char *round_names[] = {" arbitrary stage input", " stage 1 of a noisy frame", " stage 0 of a codeword"};
+    for (int round = 0; round < 3; round++) {
+      std::string name = file.name + round_names[round];
       ReferenceStage reference(build, profile, length, capacity - shorten);
       std::vector<int8_t> posterior(static_cast<size_t>(bits));
-      for (size_t n = 0; n < posterior.size(); n++)
-        posterior[n] = reference.forced[n] ? 127 : int8_t(round ? random.below(31) - 15 : random.below(255) - 127);
+      for (size_t n = 0; n < posterior.size(); n++) {
+        int sent = (code[n >> 3] >> (n & 7)) & 1;
+        if (reference.forced[n])
+          posterior[n] = 127;
+        else if (round == 2)
+          posterior[n] = int8_t(sent ? -15 : 15);
+        else
+          posterior[n] = int8_t(round ? random.below(31) - 15 : random.below(255) - 127);
+      }
       std::vector<hv_check_record> records(static_cast<size_t>(length));
       std::vector<int8_t> next(static_cast<size_t>(bits));
       std::vector<hv_check_record> next_records(static_cast<size_t>(length));
-      if (round) {
+      if (round == 1) {
         hv_stage_frame(&build, &profile, length, int(shorten), posterior.data(), nullptr, next.data(), records.data());
         posterior = next;
-      } else {
+      } else if (round == 0) {
         random_records(random, build, profile, records);
       }
+      const hv_check_record *old_records = round == 2 ? nullptr : records.data();
 
-      hv_stage_frame(&build, &profile, length, int(shorten), posterior.data(), records.data(), next.data(),
-                     next_records.data());
+      int settles = hv_stage_frame_settle(&build, &profile, length, int(shorten), posterior.data(), old_records,
+                                          next.data(), next_records.data());
       reference.posterior.assign(posterior.begin(), posterior.end());
       std::vector<hv_check_record> expected(static_cast<size_t>(length));
-      reference.run(length, records.data(), expected.data());
+      reference.run(length, old_records, expected.data());
 
       bool same_posteriors = std::equal(next.begin(), next.end(), reference.posterior.begin());
       bool same_records = std::memcmp(next_records.data(), expected.data(), expected.size() * sizeof expected[0]) == 0;
       checker.expect(same_posteriors, name + ": posteriors equal the reference");
       checker.expect(same_records, name + ": records equal the reference");
+      checker.expect_equal(settles, reference.settled, name + ": settle verdict equals the reference");
+      if (round == 2) checker.expect_equal(settles, 1, name + ": settles");
     }
   }
   checker.expect(tested > 0, "reference stage: irregular images");

@@ -128,6 +128,28 @@ void test_rules(Checker &checker) {
     fields.modulus = 20;
     checker.expect_equal(rule_of(fields, 1), 1, "rule 1: K = 18 in the layout build with SHIFT 4");
   }
+  {
+    // GATE is word 0 bit 24 and no rule looks at it
+    hv_build build;
+    hv_build_default(&build, 0);
+    uint32_t words[32];
+    hv_profile profile;
+    TableFields fields = base;
+    for (int gate = 0; gate < 2; gate++) {
+      fields.gate = gate;
+      table_words(fields, words);
+      checker.expect_equal(words[0] >> 24 & 1, gate, "GATE " + std::to_string(gate) + ": word 0 bit 24");
+      checker.expect_equal(hv_profile_from_words(&build, words, &profile), 0, "GATE " + std::to_string(gate) + ": legal");
+      checker.expect_equal(profile.gate, gate, "GATE " + std::to_string(gate) + ": parsed");
+      checker.expect(profile.k == 6 && profile.modulus == 32 && profile.offset == 1 && profile.shift == 0,
+                     "GATE " + std::to_string(gate) + ": other fields");
+    }
+    fields.modulus = 1;
+    checker.expect_equal(rule_of(fields), 1, "rule 1 with GATE set");
+    words[0] = 0x01000000;
+    hv_profile_from_words(&build, words, &profile);
+    checker.expect(profile.gate == 1 && profile.enabled == 0, "GATE parsed in a disabled profile");
+  }
 
   // Rule 2, parity
   {
