@@ -123,6 +123,8 @@ bool run(const std::string &cases_directory) {
       {"noisy decode", test_noisy_decode},
       {"reference stage", test_reference_stage},
       {"regular digests", test_regular_digests},
+      {"settling", [](Checker &c, const std::vector<TestProfile> &) { test_settling(c); }},
+      {"gating", test_gating},
   };
   for (const Group &group : groups) {
     int passed = checker.passed();

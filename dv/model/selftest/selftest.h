@@ -75,6 +75,8 @@ void test_channel(Checker &checker);
 void test_noisy_decode(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_reference_stage(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_regular_digests(Checker &checker, const std::vector<TestProfile> &profiles);
+void test_settling(Checker &checker);
+void test_gating(Checker &checker, const std::vector<TestProfile> &profiles);
 
 }  // namespace selftest
 }  // namespace hv
