@@ -26,6 +26,7 @@ const char kUsage[] =
     "  fer      --profile FILE --length N [--shorten S] --ebn0 LIST --frames F [--seed S] [--threads T]\n"
     "  channel  --profile FILE --length N [--shorten S] --ebn0 E --frames F [--seed S] [--first F0]\n"
     "           [--output FILE]\n"
+    "  gating   --profile FILE --length N [--shorten S] --ebn0 LIST --frames F [--seed S] [--threads T]\n"
     "  selftest [--cases DIR]\n"
     "Every command but selftest takes --layout for the 48-symbol build.\n"
     "LIST is E1,E2,... or FIRST:LAST:STEP in dB.\n";
@@ -264,6 +265,107 @@ int command_fer(const Options &options) {
   return 0;
 }
 
+// The frames of fer decoded with GATE clear and set
+struct GatingTally {
+  long frames = 0;
+  long errors_clear = 0;
+  long errors_set = 0;
+  long stages = 0;
+  long settled = 0;
+  long skipped = 0;
+  long differ = 0;
+  // Frames by the stage that settled them, the last entry for none
+  std::vector<long> settled_in;
+
+  explicit GatingTally(int stages = 0) : settled_in(size_t(stages) + 1, 0) {}
+
+  void add(const GatingTally &other) {
+    frames += other.frames;
+    errors_clear += other.errors_clear;
+    errors_set += other.errors_set;
+    stages += other.stages;
+    settled += other.settled;
+    skipped += other.skipped;
+    differ += other.differ;
+    for (size_t n = 0; n < settled_in.size(); n++) settled_in[n] += other.settled_in[n];
+  }
+};
+
+int command_gating(const Options &options) {
+  Setup setup = make_setup(options);
+  if (setup.user_bits == 0) fail("the frame carries no information");
+  std::vector<double> points = parse_points(options.text("ebn0"));
+  long frames = options.number("frames", 100);
+  uint64_t seed = std::strtoull(options.text("seed", "1").c_str(), nullptr, 0);
+  int threads = int(std::max(1L, options.number("threads", 1)));
+  hv_profile clear = setup.profile;
+  hv_profile set = setup.profile;
+  clear.gate = 0;
+  set.gate = 1;
+
+  std::printf("# profile %s K %d M %d offset %d N %d S %d B %d rate %.4f frames %ld seed %llu stages %d\n",
+              setup.profile_name.c_str(), setup.profile.k, setup.profile.modulus, setup.profile.offset,
+              setup.length, setup.shorten, setup.user_bits, code_rate(setup), frames,
+              static_cast<unsigned long long>(seed), setup.build.stages);
+  std::printf("%-8s %8s %10s %10s %10s %10s %11s %10s %9s %9s %7s\n", "ebn0_db", "frames", "errors_off", "fer_off",
+              "errors_on", "fer_on", "mean_stages", "skipped", "settled", "gated", "differ");
+
+  for (double ebn0 : points) {
+    const int last = setup.build.stages;
+    std::vector<GatingTally> tallies(size_t(threads), GatingTally{last});
+    std::vector<std::thread> workers;
+    for (int w = 0; w < threads; w++) {
+      workers.emplace_back([&, w]() {
+        Frame frame;
+        size_t bytes = size_t((setup.user_bits + 7) / 8) + 1;
+        std::vector<uint8_t> decoded_clear(bytes), decoded_set(bytes);
+        GatingTally &tally = tallies[size_t(w)];
+        for (long f = w; f < frames; f += threads) {
+          make_frame(setup, seed, ebn0, f, &frame);
+          hv_frame_status status_clear, status_set;
+          hv_decode(&setup.build, &clear, setup.length, setup.shorten, frame.llr.data(), decoded_clear.data(),
+                    &status_clear);
+          hv_decode(&setup.build, &set, setup.length, setup.shorten, frame.llr.data(), decoded_set.data(), &status_set);
+          bool wrong_clear = false, wrong_set = false, differ = false;
+          for (long b = 0; b < setup.user_bits; b++) {
+            int sent = (frame.info[size_t(b >> 3)] >> (b & 7)) & 1;
+            int bit_clear = (decoded_clear[size_t(b >> 3)] >> (b & 7)) & 1;
+            int bit_set = (decoded_set[size_t(b >> 3)] >> (b & 7)) & 1;
+            wrong_clear = wrong_clear || bit_clear != sent;
+            wrong_set = wrong_set || bit_set != sent;
+            differ = differ || bit_clear != bit_set;
+          }
+          tally.frames++;
+          tally.errors_clear += wrong_clear;
+          tally.errors_set += wrong_set;
+          tally.stages += status_set.stages;
+          tally.settled += status_clear.settled_stage >= 0;
+          tally.skipped += status_set.stages < setup.build.stages;
+          tally.differ += differ;
+          tally.settled_in[size_t(status_clear.settled_stage >= 0 ? status_clear.settled_stage : last)]++;
+        }
+      });
+    }
+    for (auto &worker : workers) worker.join();
+
+    // Every frame has N slots, so the skipped share of stage-slots is the skipped share of stages
+    GatingTally total{last};
+    for (const GatingTally &tally : tallies) total.add(tally);
+    double count = double(total.frames);
+    double stages = double(setup.build.stages);
+    std::printf("%-8.3f %8ld %10ld %10.3e %10ld %10.3e %11.3f %10.4f %9ld %9ld %7ld\n", ebn0, total.frames,
+                total.errors_clear, double(total.errors_clear) / count, total.errors_set,
+                double(total.errors_set) / count, double(total.stages) / count,
+                (stages * count - double(total.stages)) / (stages * count), total.settled, total.skipped,
+                total.differ);
+    std::printf("# settled in stage 0 to %d, then never:", last - 1);
+    for (long count_in : total.settled_in) std::printf(" %ld", count_in);
+    std::printf("\n");
+    std::fflush(stdout);
+  }
+  return 0;
+}
+
 // Per frame: N * Z code bytes of 0 or 1, then N * Z little-endian float32 channel LLRs
 int command_channel(const Options &options) {
   Setup setup = make_setup(options);
@@ -308,6 +410,7 @@ int main(int argc, char **argv) {
   if (command == "decode") return command_decode(options);
   if (command == "fer") return command_fer(options);
   if (command == "channel") return command_channel(options);
+  if (command == "gating") return command_gating(options);
   if (command == "selftest") return hv::selftest::run(options.text("cases", "dv/tests/cases")) ? 0 : 1;
   std::cerr << kUsage;
   return 2;
