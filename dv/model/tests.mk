@@ -22,6 +22,6 @@ test-model: $(MODEL_HARNESS)
 model-accuracy: $(MODEL_HARNESS)
 	python3 dv/bp/model_accuracy.py --harness $(MODEL_HARNESS)
 
-# Needs Python 3 with NumPy, takes about ten minutes on three cores and is not part of the test suite
+# Needs Python 3 with NumPy, takes about 31 CPU minutes on three threads and is not part of the test suite
 gating-figures: $(MODEL_HARNESS)
 	python3 dv/bp/gating_figures.py --harness $(MODEL_HARNESS) --report $(MODEL_BUILD)/gating_figures.rst
