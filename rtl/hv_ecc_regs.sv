@@ -43,7 +43,6 @@ module hv_ecc_regs
 );
 
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned STAGE_COUNT_W = $clog2(STAGES + 1);
 
   // ECC_INJECT as software sees it
   typedef struct packed {
