@@ -370,10 +370,12 @@ module hv_syndrome
 
   // Reliabilities, formed on entry with the SHIFT of the entering slot's frame and delayed with the
   // hard decisions. The posteriors of a skipped frame stopped growing in the stage that settled it,
-  // so its reliabilities are all at the maximum rather than scaled.
+  // so its reliabilities are all raised to the maximum. That happens one step later, because the
+  // record select on entry already drives every symbol's shift.
   if (SOFT_EN) begin : g_soft
     logic [SOFT_SHIFT_W-1:0] entering_shift;
     logic entering_skipped;
+    logic skipped_q;
     reliability_slot_t reliability_q[1:STEPS];
 
     assign entering_shift = chain_out.record_valid ? chain_out.record.profile.soft_shift :
@@ -383,11 +385,13 @@ module hv_syndrome
 
     always_ff @(posedge clk) begin
       if (advance) begin
+        skipped_q <= entering_skipped;
         for (int symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-          reliability_q[1][symbol] <= entering_skipped ? RELIABILITY_W'(RELIABILITY_MAX) :
-              reliability_of(chain_out.posterior[symbol], entering_shift);
+          reliability_q[1][symbol] <= reliability_of(chain_out.posterior[symbol], entering_shift);
+          reliability_q[2][symbol] <= skipped_q ? RELIABILITY_W'(RELIABILITY_MAX) :
+              reliability_q[1][symbol];
         end
-        for (int step = 2; step <= STEPS; step++) begin
+        for (int step = 3; step <= STEPS; step++) begin
           reliability_q[step] <= reliability_q[step-1];
         end
       end
