@@ -108,6 +108,11 @@ verilator_binary = $(VERILATOR) --cc --exe --main $(VERILATOR_FLAGS) -j $(JOBS) 
 # $(call hier_main,TOP): Verilator options for the main of a model with hierarchical blocks, which
 # writes the coverage before the final processes delete the blocks' models
 hier_main = dv/coverage/hier_main.cpp -CFLAGS -DHV_MODEL=V$(1)
+# Verilator 5.052 links the library of a parameterized hierarchical block into the top model only
+# when it is given a hierarchical parameters file, and otherwise verilates the block into the top
+# model a second time (upstream issue 7009). Our blocks have no type parameters, so the file is
+# empty.
+VERILATOR_HIER_FLAGS := --hierarchical --hierarchical-params-file /dev/null
 # $(call verilator_run,DIRECTORY,TOP,SEED[,COVERAGE_FILE])
 verilator_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(or $(4),$(1)/coverage-$(3).dat)

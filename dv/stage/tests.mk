@@ -30,8 +30,8 @@ STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKE
 # Fourteen stages, one of them without ECC: each kind is verilated once as a hierarchical block,
 # and loops stay loops. The build runs in two steps because the generated makefile verilates a
 # block twice in parallel when it does both under -j. The design's lint waivers hold here too.
-STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) $(LINT_WAIVERS) --hierarchical --unroll-count 4 \
-  -CFLAGS -I$(CURDIR)/dv/model $(call hier_main,tb_stage)
+STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) \
+  --unroll-count 4 -CFLAGS -I$(CURDIR)/dv/model $(call hier_main,tb_stage)
 STAGE_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 
 stage.full.directory := $(STAGE_DIR)/verilator
