@@ -312,3 +312,57 @@ exit of a stage.
      - Stage unit test run ``ecc-silent`` and ``make test-tb_ecc_single``:
        an injection into stage 11's record data counts nothing, flags no
        frame, and every frame is bit-exact.
+   * - 21
+     - Stage gating: a gated N = 32 frame f after an ungated frame g settles
+       in stage 0 and is skipped by stage 1. With the rotators, check nodes
+       and VN update held, the delay-0 write path wrote g's held values into
+       all 32 slots of f, which left uncorrectable. Writing f's slots at entry
+       instead would put two writes into one residue's parts for eight
+       advances.
+     - high
+     - A skipped slot is written once, eight advances after entry in its own
+       phase, from the entry's delay line, the source that writes a column
+       without a delay-0 tap. A skipped check slot has every tap outside the
+       frame, so the window takes that source by itself.
+     - The window bank checker, bound into every stage of the top-level runs
+       ``make test-tb_layout_gate_random`` and ``make test-tb_layout_gate_noiseless``
+       with gated and ungated frames back to back in both orders, every frame
+       bit-exact with the model. The stage unit test's gating runs
+       (``make test-stage``).
+   * - 22
+     - Stage gating: a gated frame f followed by 31 invalid descriptors, then
+       frame g. With a 5-bit number given at every launch, g gets f's number,
+       so f's mark makes stages 1 to 11 skip g, which leaves uncorrectable,
+       also when g's profile has GATE clear.
+     - medium
+     - Only frames that carry a record into the chain are numbered, with 6
+       bits, and a stage skips only a marked record whose GATE is set.
+     - ``make test-tb_layout_gate_invalid``: 31 and 32 invalid descriptors
+       between a gated and an ungated frame, bit-exact. The scheduler test
+       (``make test-sched``) checks the numbers across such runs.
+   * - 23
+     - Stage gating: a noiseless N = 32 frame settled in stage 0 and skipped by
+       stages 1 to 11 reaches at most \|P\| = 57, so at SHIFT 4 its soft values
+       are +-3, while the same frame ungated gives +-7. ``soft_out`` has no
+       tuser, so the outer code cannot tell.
+     - medium
+     - A frame skipped by at least one stage gives q = +-7 on every bit, with
+       the sign of its hard decision. The skipped count travels in the frame
+       record to the syndrome unit.
+     - ``make test-tb_layout_gate_noiseless`` and the soft output of every
+       gated run, bit-exact with the model, with a cover point for each count
+       of skipped stages. The back-end test (``make test-back``) drives frames
+       with every skipped count.
+   * - 24
+     - Stage gating: with back-to-back frames of N = L every stage can settle a
+       frame in the same advance. Over a shared mark path the second mark came
+       one advance late, so a stage that the rule says skips frame A ran it,
+       and the output differed from the model.
+     - low
+     - One mark channel per stage from 0 to 10, each delayed to exactly V, and
+       every record place compares against every upstream channel. The
+       channels are chain wiring, timed by ``make synth`` at full size.
+     - ``make test-tb_layout_gate_together``: back-to-back gated frames of
+       N = L settling in several stages in one advance, bit-exact.
+       ``make synth``: the channel registers of ``hv_stage_chain`` at full
+       size.
