@@ -219,11 +219,6 @@ Known issues, none of which corrupts data or hangs the block (details in
   before window memory ECC on the encoder's K select into its rotators, +362 ps
   with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
   copies of that register.
-- With its `ECC_EN` parameter, `hv_stage` is no longer kept as a hierarchical
-  block in the top-level and stage test models, so Verilator builds the twelve
-  stages flat. The full-size top-level model then takes about as much memory
-  as a lint and several times longer to build, and its verilation waits for a
-  lint memory slot.
 - `rtl/hv_stage.sv` holds about 700 lines of logic with ECC, past the house
   guide of about 600.
 - The SECDED encoder and decoder each build the same table of Hamming
