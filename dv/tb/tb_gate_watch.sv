@@ -1,12 +1,4 @@
 // Stage gating cover points of every stage, and the switching of its datapath registers
-package tb_gate_watch_pkg;
-
-  // Toggled datapath register bits of all stages since reset of the count, summed while counting
-  longint unsigned stage_switching;
-  bit counting;
-
-endpackage
-
 module tb_gate_watch
   import hv_pkg::*;
   import hv_stage_pkg::*;
@@ -26,7 +18,8 @@ module tb_gate_watch
     input record_index_t newest,
     input logic depart,
     input record_index_t departing,
-    input mark_t settled
+    input mark_t settled,
+    input logic newest_gate
 );
 
   localparam int unsigned POINTS = 5;
@@ -38,15 +31,34 @@ module tb_gate_watch
       "gate_mark_advance_after_start"
   };
 
-  // Switching, counted in the cycle after each advance
+  // Switching with +switching, counted in the cycle after each advance and split by the GATE of
+  // the stage's newest frame. The stage is a hierarchical block of its own in the top-level model,
+  // so the counts are printed here at the end rather than read by the test.
+  bit counting;
+  longint unsigned switching[2];
   logic [$bits(datapath)-1:0] previous;
   logic advanced;
+  logic advanced_gate;
 
+  initial counting = $test$plusargs("switching");
+
+  // A reset clears the counts, so they cover the run after the last reset
   always_ff @(posedge clk) begin
     previous <= datapath;
     advanced <= rst_n && advance;
-    if (advanced && tb_gate_watch_pkg::counting) begin
-      tb_gate_watch_pkg::stage_switching += longint'($countones(datapath ^ previous));
+    advanced_gate <= newest_gate;
+    if (!rst_n) begin
+      switching <= '{default: 0};
+    end else if (counting && advanced) begin
+      switching[advanced_gate] <= switching[advanced_gate] +
+          longint'($countones(datapath ^ previous));
+    end
+  end
+
+  final begin
+    if (counting) begin
+      $display("stage switching %m: %0d toggled datapath register bits with GATE set, %0d clear",
+               switching[1], switching[0]);
     end
   end
 
@@ -118,6 +130,7 @@ bind hv_stage tb_gate_watch gate_watch (
     .newest(newest),
     .depart(record_depart),
     .departing(record_queue.departing),
-    .settled(settled)
+    .settled(settled),
+    .newest_gate(records[newest].profile.gate)
 );
 `endif

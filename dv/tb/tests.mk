@@ -35,6 +35,8 @@ TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:3
   ecc_single:56 ecc_double:57
 TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46 soft_hold:47 ecc_single:48
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
+# The switching test has the watch module of every stage count and print its datapath switching
+TB_ARGS_gate_switching := +switching
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
 
@@ -79,7 +81,8 @@ TB_NO_COVERAGE += $(if $(call tb_coverage,$(1)),,$(tb.$(1).prefix)$(2))
 $(call test_status,$(tb.$(1).prefix)$(2)): $(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt
 $(call test_run,$(tb.$(1).prefix)$(2),$(3),$(TB_DIR)/$(1)/Vtb_top $(TB_DIR)/profiles-$(1).txt,timeout \
   $(TB_TIMEOUT) $(call verilator_run,$(TB_DIR)/$(1),tb_top,$(3),$(call \
-  coverage_file,$(tb.$(1).prefix)$(2),$(3))) +test=$(2) +seed=$(3) +profiles=$(TB_DIR)/profiles-$(1).txt)
+  coverage_file,$(tb.$(1).prefix)$(2),$(3))) +test=$(2) +seed=$(3) +profiles=$(TB_DIR)/profiles-$(1).txt \
+  $(TB_ARGS_$(2)))
 endef
 
 # $(call tb_sim_test,TEST,SEED)
