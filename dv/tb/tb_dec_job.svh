@@ -11,6 +11,11 @@ class tb_dec_job extends tb_job;
   int beats_seen;
   int shift;
 
+  // Stage gating: GATE of the frame's profile, and the model's stages and lowest settling stage
+  bit gated;
+  int stages;
+  int settled;
+
   // Soft stream, checked on its own
   int soft_beats_seen;
   bit soft_checked;

@@ -576,6 +576,15 @@ class tb_env;
     return job;
   endfunction
 
+  // Decoder frame with the LLRs of another frame of the same length, under another profile
+  function tb_dec_job make_dec_copy(tb_dec_job source, int profile);
+    tb_dec_job job = new_dec(profile, source.length, source.shorten);
+    tb_dec_copy(job.id, source.id);
+    tb_dec_packet(job.id, SHAPE_NORMAL, 0, random.next());
+    finish_dec(job);
+    return job;
+  endfunction
+
   protected function tb_dec_job new_dec(int profile, int length, int shorten);
     tb_dec_job job = new();
     fill_job(job, profile, length, shorten);
@@ -599,10 +608,14 @@ class tb_env;
     job.corrected_zeros = longint'(tb_dec_corrected(job.id, 1));
     tb_dec_user(job.id, user);
     job.user = user;
+    job.gated = job.valid() && tb_profile_gate(job.bank, job.profile) != 0;
+    job.stages = tb_dec_stages(job.id);
+    job.settled = tb_dec_settled(job.id);
+    check_rule(job);
 
     // Every codeword behind a frame, from the model's encoder or from enc_out, has zero syndrome,
     // and so has a noiseless frame of one after decoding
-    weight   = tb_dec_code_syndrome(job.id);
+    weight = tb_dec_code_syndrome(job.id);
     if (weight > 0)
       shared.error($sformatf(
                    "the codeword behind %s has syndrome weight %0d", job.describe(), weight));
@@ -612,6 +625,28 @@ class tb_env;
                    "model: noiseless %s decodes with syndrome weight %0d",
                    job.describe(),
                    status.syndrome_weight
+                   ));
+  endfunction
+
+  // The model's STAGES against the rule of the specification: a gated frame settled first in
+  // stage s is skipped by every stage t > s with (t - s) * L >= N - 1 + V, and an error frame
+  // shows zero
+  protected function void check_rule(tb_dec_job job);
+    int expected = job.valid() ? DECODER_STAGES : 0;
+    int reach = job.length - 1 + tb_mark_delay();
+    int spacing = tb_stage_spacing();
+    if (job.gated && job.settled >= 0) begin
+      expected = job.settled + (reach + spacing - 1) / spacing;
+      if (expected > DECODER_STAGES) expected = DECODER_STAGES;
+    end
+    if (job.stages != expected)
+      shared.error($sformatf(
+                   "model: %s%s settled in stage %0d leaves with STAGES %0d, the rule gives %0d",
+                   job.gated ? "gated " : "",
+                   job.describe(),
+                   job.settled,
+                   job.stages,
+                   expected
                    ));
   endfunction
 
@@ -954,7 +989,8 @@ class tb_env;
         "ENC_EARLY",
         "ENC_MISSING",
         "CORRECTED_ONES",
-        "CORRECTED_ZEROS"
+        "CORRECTED_ZEROS",
+        "STAGES_SKIPPED"
     };
     return names[n];
   endfunction
@@ -987,6 +1023,13 @@ class tb_env;
         "frames: %0d decoded (%0d uncorrectable, %0d noiseless checked against their source), %0d error frames, %0d coded",
         board.dec_frames, board.dec_uncorrectable, board.dec_exact, board.dec_error_frames,
         board.enc_frames);
+    if (board.gated_frames > 0)
+      $display(
+          "stage gating: %0d gated frames, %0d of them skipped, %0d stages skipped in all",
+          board.gated_frames,
+          board.skipped_frames,
+          board.stages_skipped
+      );
     if (shared.has_soft)
       $display(
           "soft output: %0d frames checked, the two decoder outputs at most %0d beats apart",

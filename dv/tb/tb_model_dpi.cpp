@@ -37,6 +37,12 @@ constexpr int kTlastEarlyBit = 18;
 constexpr int kTlastMissingBit = 19;
 constexpr int kWeightBit = 24;
 constexpr int kWeightWidth = 19;
+constexpr int kStagesBit = 44;
+constexpr int kStagesWidth = 4;
+
+// GATE of the CFG word, and the soft value of a frame that a stage skipped
+constexpr int kGateBit = 24;
+constexpr int kSoftLimit = 7;
 
 // Job flags returned to the testbench
 constexpr int kFlagValid = 1;
@@ -103,6 +109,7 @@ int committed_absent[kBanks][kProfiles];
 std::map<int, DecoderJob> decoder_jobs;
 std::map<int, EncoderJob> encoder_jobs;
 std::map<std::pair<int, int>, int> shifted_images;
+std::map<std::pair<int, int>, int> gated_images;
 int next_job = 1;
 
 uint64_t splitmix(uint64_t *state) {
@@ -186,7 +193,8 @@ int absent_entries(const uint32_t *words) {
 bool same_profile(const hv_profile &a, const hv_profile &b) {
   if (a.enabled != b.enabled) return false;
   if (!a.enabled) return true;
-  if (a.k != b.k || a.modulus != b.modulus || a.offset != b.offset || a.shift != b.shift) return false;
+  if (a.k != b.k || a.modulus != b.modulus || a.offset != b.offset || a.shift != b.shift || a.gate != b.gate)
+    return false;
   for (int j = 0; j < HV_ROWS; j++)
     for (int k = 0; k < a.k; k++)
       if (a.delay[j][k] != b.delay[j][k] || a.rotation[j][k] != b.rotation[j][k]) return false;
@@ -554,6 +562,22 @@ int tb_image_reshift(int image, int shift) {
 
 int tb_image_shift_chosen(int image) { return images.at(size_t(image)).shift_chosen; }
 
+// A copy of an image with GATE set or clear, made once for each image and value. It keeps the
+// image's own choice of SHIFT, so that a copy of a file image still gets one when it is loaded.
+int tb_image_regate(int image, int gate) {
+  auto key = std::make_pair(image, gate & 1);
+  auto found = gated_images.find(key);
+  if (found != gated_images.end()) return found->second;
+  Image trial = images.at(size_t(image));
+  trial.words[0] = (trial.words[0] & ~(1u << kGateBit)) | (uint32_t(gate & 1) << kGateBit);
+  trial.name += gate & 1 ? "_gate" : "_nogate";
+  images.push_back(trial);
+  gated_images[key] = int(images.size()) - 1;
+  return int(images.size()) - 1;
+}
+
+int tb_image_gate(int image) { return int((images.at(size_t(image)).words[0] >> kGateBit) & 1u); }
+
 // New image: a copy with M = MAX_MEMORY + 1 and every nonzero delay above 31, so that no tap of a
 // 32-slot frame reads a slot of its own frame, or -1 when the build's memory is too small. Each
 // column takes three of the delays 0, 33, 46 and 59, one per residue class mod 4.
@@ -680,6 +704,13 @@ int tb_profile_columns(int bank, int profile) { return committed[bank][profile].
 
 int tb_profile_shift(int bank, int profile) { return committed[bank][profile].shift; }
 
+int tb_profile_gate(int bank, int profile) { return committed[bank][profile].gate; }
+
+// Stage gating: the stage spacing L and the mark delay V of the build
+int tb_stage_spacing() { return hv_stage_spacing(&build); }
+
+int tb_mark_delay() { return HV_MARK_DELAY; }
+
 int tb_profile_info_bits(int bank, int profile) {
   const hv_profile &p = committed[bank][profile];
   return p.k ? build.symbols - 3 * delta_of(p) : 0;
@@ -734,6 +765,21 @@ void tb_dec_source(int id, int source, unsigned long long seed, int encoder_id) 
   hv_encode(&build, &desc.profile, desc.length, desc.shorten, job->source.data(), job->code.data());
   job->source_known = true;
   job->code_weight = hv_syndrome_weight(&build, &desc.profile, desc.length, job->code.data());
+}
+
+// The codeword, information and LLRs of another job of the same length, so that one channel
+// frame can be decoded under two profiles
+void tb_dec_copy(int id, int from) {
+  DecoderJob *job = decoder_job(id);
+  DecoderJob *source = decoder_job(from);
+  if (!job || !source) return;
+  job->code = source->code;
+  job->source = source->source;
+  job->source_known = source->source_known;
+  job->code_weight = source->code_weight;
+  job->noiseless = source->noiseless;
+  job->llr = source->llr;
+  job->llr.resize(size_t(job->desc.length) * build.symbols, 0);
 }
 
 // Model syndrome weight of the codeword behind a job's LLRs, -1 when it has none
@@ -884,6 +930,27 @@ int tb_dec_info_bits(int id) {
   return job && job->desc.valid ? job->desc.info_bits : 0;
 }
 
+// Stages that process the frame (0 for an invalid descriptor), and the lowest stage that settles
+// it, or -1
+int tb_dec_stages(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job ? job->status.stages : 0;
+}
+
+int tb_dec_settled(int id) {
+  DecoderJob *job = decoder_job(id);
+  return job && job->desc.valid ? job->status.settled_stage : -1;
+}
+
+// 1 when every predicted soft value of the frame is 7 or -7
+int tb_dec_soft_saturated(int id) {
+  DecoderJob *job = decoder_job(id);
+  if (!job || !job->desc.valid) return 0;
+  for (int b = 0; b < job->desc.user_bits; b++)
+    if (std::abs(int(job->soft[size_t(b)])) != kSoftLimit) return 0;
+  return 1;
+}
+
 long long tb_dec_corrected(int id, int zeros) {
   DecoderJob *job = decoder_job(id);
   if (!job) return 0;
@@ -939,6 +1006,7 @@ void tb_dec_user(int id, svBitVecVal *user) {
   put_field(user, kTlastEarlyBit, 1, uint32_t(status.tlast_early));
   put_field(user, kTlastMissingBit, 1, uint32_t(status.tlast_missing));
   put_field(user, kWeightBit, kWeightWidth, uint32_t(status.syndrome_weight));
+  put_field(user, kStagesBit, kStagesWidth, uint32_t(status.stages));
 }
 
 void tb_dec_free(int id) { decoder_jobs.erase(id); }

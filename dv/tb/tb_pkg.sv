@@ -20,9 +20,9 @@ package tb_pkg;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4856_4643;
 `ifdef HV_LAYOUT
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1BFC_1F30;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h7BFC_1F30;
 `else
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h1FFC_3F90;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = 32'h7FFC_3F90;
 `endif
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET = 32'h1DE;
   localparam logic [APB_DATA_W-1:0] IRQ_ENABLE_RESET_ECC = 32'hDDE;
@@ -34,6 +34,7 @@ package tb_pkg;
   localparam int unsigned BUILD_SOFT_OUTPUT = 23;
   localparam int unsigned BUILD_ABSENT_ENTRIES = 28;
   localparam int unsigned BUILD_ECC = 29;
+  localparam int unsigned BUILD_GATING = 30;
   localparam int unsigned MAX_WAIT_STATES = 2;
   localparam int unsigned COMMIT_LIMIT = 4096;
   localparam int unsigned REPORT_LIMIT = 40;
@@ -57,7 +58,7 @@ package tb_pkg;
   localparam int unsigned STATUS_ERROR_RULE = 12;
 
   // Counters in register order
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNT_DEC_FRAMES = 0;
   localparam int unsigned COUNT_DEC_UNCORRECT = 1;
   localparam int unsigned COUNT_DEC_INVALID = 2;
@@ -69,6 +70,7 @@ package tb_pkg;
   localparam int unsigned COUNT_ENC_MISSING = 8;
   localparam int unsigned COUNT_CORRECTED_ONES = 9;
   localparam int unsigned COUNT_CORRECTED_ZEROS = 10;
+  localparam int unsigned COUNT_STAGES_SKIPPED = 11;
 
   // Interrupt sources
   localparam int unsigned IRQ_SOURCES = 12;
@@ -92,6 +94,12 @@ package tb_pkg;
   localparam logic [DEC_USER_W-1:0] USER_ECC_BITS = DEC_USER_W'(3) << USER_ECC_CORRECTED;
   localparam logic [DEC_USER_W-1:0] USER_SYNDROME = (DEC_USER_W'(1) << USER_UNCORRECTABLE) |
       (DEC_USER_W'('h7_FFFF) << 24);
+
+  // Stage gating: GATE in the CFG word, and STAGES in the frame status
+  localparam int unsigned GATE_BIT = 24;
+  localparam int unsigned USER_STAGES = 44;
+  localparam logic [DEC_USER_W-1:0] USER_STAGES_FIELD = DEC_USER_W'('hF) << USER_STAGES;
+  localparam int DECODER_STAGES = 12;
 
   // Window memory ECC: memories, ECC_INJECT and ECC_CAPTURE fields
   localparam int unsigned MEMORY_WINDOW = 0;
@@ -202,6 +210,11 @@ package tb_pkg;
     input int shift
   );
   import "DPI-C" function int tb_image_shift_chosen(input int image);
+  import "DPI-C" function int tb_image_regate(
+    input int image,
+    input int gate
+  );
+  import "DPI-C" function int tb_image_gate(input int image);
   import "DPI-C" function int tb_image_far(input int image);
   import "DPI-C" function int tb_image_nearest(
     input int image,
@@ -256,6 +269,12 @@ package tb_pkg;
     input int bank,
     input int profile
   );
+  import "DPI-C" function int tb_profile_gate(
+    input int bank,
+    input int profile
+  );
+  import "DPI-C" function int tb_stage_spacing();
+  import "DPI-C" function int tb_mark_delay();
   import "DPI-C" function int tb_profile_info_bits(
     input int bank,
     input int profile
@@ -307,6 +326,10 @@ package tb_pkg;
     input int arg,
     input longint unsigned seed
   );
+  import "DPI-C" function void tb_dec_copy(
+    input int id,
+    input int from
+  );
   import "DPI-C" function int tb_dec_code_syndrome(input int id);
   import "DPI-C" function int tb_dec_finish(input int id);
   import "DPI-C" function int tb_dec_slots(input int id);
@@ -314,6 +337,9 @@ package tb_pkg;
   import "DPI-C" function int tb_dec_flags(input int id);
   import "DPI-C" function int tb_dec_user_bits(input int id);
   import "DPI-C" function int tb_dec_info_bits(input int id);
+  import "DPI-C" function int tb_dec_stages(input int id);
+  import "DPI-C" function int tb_dec_settled(input int id);
+  import "DPI-C" function int tb_dec_soft_saturated(input int id);
   import "DPI-C" function longint tb_dec_corrected(
     input int id,
     input int zeros
@@ -390,5 +416,8 @@ package tb_pkg;
 
   // Failed testbench assertions in tb_top
   int assertion_failures = 0;
+
+  // Toggled datapath register bits of every stage, added up by tb_gate_watch in each advance
+  longint unsigned stage_switching = 0;
 
 endpackage

@@ -49,6 +49,12 @@ class tb_scoreboard;
   int dec_exact;
   int soft_frames;
 
+  // Stage gating: decoded frames of gated profiles, those that a stage skipped, and the skipped
+  // stages of every decoded frame
+  int gated_frames;
+  int skipped_frames;
+  longint unsigned stages_skipped;
+
   // Beats taken on each decoder output since reset
   longint unsigned dec_beats_taken;
   longint unsigned soft_beats_taken;
@@ -167,10 +173,19 @@ class tb_scoreboard;
       counters[COUNT_CORRECTED_ONES] -= job.corrected_ones;
       counters[COUNT_CORRECTED_ZEROS] -= job.corrected_zeros;
       corrected_slack += longint'(job.length) * SLOT_SYMBOLS;
+
+      // Its posteriors may settle in another stage, so its STAGES is its own too
+      counters[COUNT_STAGES_SKIPPED] -= skipped(job.stages);
+      counters[COUNT_STAGES_SKIPPED] += skipped(int'(user[USER_STAGES+:4]));
     end else begin
       foreach (job.deferred[n]) shared.error(job.deferred[n]);
     end
     job.deferred.delete();
+  endfunction
+
+  // Stages that skipped a frame processed by the given number of stages
+  function longint unsigned skipped(int stages);
+    return longint'(DECODER_STAGES) - longint'(stages);
   endfunction
 
   function void expect_dec(tb_dec_job job);
@@ -182,6 +197,7 @@ class tb_scoreboard;
       counters[COUNT_DEC_FRAMES]++;
       counters[COUNT_CORRECTED_ONES] += job.corrected_ones;
       counters[COUNT_CORRECTED_ZEROS] += job.corrected_zeros;
+      counters[COUNT_STAGES_SKIPPED] += skipped(job.stages);
       if (job.uncorrectable()) begin
         counters[COUNT_DEC_UNCORRECT]++;
         irq_expected[IRQ_DEC_UNCORRECTABLE] = 1'b1;
@@ -274,7 +290,7 @@ class tb_scoreboard;
     if (expected_last) begin
       ecc_settle(job, user);
       mask = ~job.ecc_allowed;
-      if (job.ecc_damaged) mask &= ~USER_SYNDROME;
+      if (job.ecc_damaged) mask &= ~(USER_SYNDROME | USER_STAGES_FIELD);
     end
 
     if (data !== expected)
@@ -328,6 +344,9 @@ class tb_scoreboard;
       else dec_error_frames++;
       if (job.uncorrectable()) dec_uncorrectable++;
       if (job.exact()) dec_exact++;
+      if (job.gated) gated_frames++;
+      if (job.valid() && job.stages < int'(DECODER_STAGES)) skipped_frames++;
+      if (job.valid()) stages_skipped += skipped(job.stages);
       check_latency(job);
       job.release_model();
     end
@@ -424,7 +443,7 @@ class tb_scoreboard;
 
   function string status_text(logic [DEC_USER_W-1:0] user);
     return $sformatf(
-        "{tag %0d, uncorrectable %b, invalid %b, early %b, missing %b, ECC corrected %b, ECC uncorrectable %b, weight %0d%s}",
+        "{tag %0d, uncorrectable %b, invalid %b, early %b, missing %b, ECC corrected %b, ECC uncorrectable %b, weight %0d, stages %0d%s}",
         user[15:0],
         user[USER_UNCORRECTABLE],
         user[17],
@@ -433,7 +452,8 @@ class tb_scoreboard;
         user[USER_ECC_CORRECTED],
         user[USER_ECC_UNCORRECTABLE],
         user[42:24],
-        user[23:22] != 0 || user[47:43] != 0 ? ", reserved set" : ""
+        user[USER_STAGES+:4],
+        user[23:22] != 0 || user[43] != 0 ? ", reserved set" : ""
     );
   endfunction
 
