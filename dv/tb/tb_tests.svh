@@ -209,7 +209,6 @@ class tb_tests;
     logic [APB_ADDR_W-1:0] unmapped[$] = '{
         12'h018,
         12'h01C,
-        12'h04C,
         12'h050,
         12'h05C,
         12'h070,
@@ -223,6 +222,8 @@ class tb_tests;
     env.check_register(ADDR_BUILD, env.build_value(), "BUILD");
     env.check_register(ADDR_BUILD, 32'h1 << BUILD_ABSENT_ENTRIES, "BUILD absent entries",
                        32'h1 << BUILD_ABSENT_ENTRIES);
+    env.check_register(ADDR_BUILD, 32'h1 << BUILD_GATING, "BUILD stage gating",
+                       32'h1 << BUILD_GATING);
     env.check_register(ADDR_CTRL, '0, "CTRL");
     env.check_register(ADDR_STATUS, '0, "STATUS");
     env.check_register(ADDR_IRQ_STATUS, '0, "IRQ_STATUS");
@@ -244,6 +245,8 @@ class tb_tests;
     env.write_register(ADDR_BUILD, '0);
     env.write_register(ADDR_STATUS, '1);
     env.write_register(ADDR_COUNTERS, '1, 4'hf, !env.shared.has_statistics);
+    env.write_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * COUNT_STAGES_SKIPPED), '1, 4'hf,
+                       !env.shared.has_statistics);
     env.write_register(ADDR_ECC_CORRECTED, '1);
     env.write_register(ADDR_ECC_UNCORRECT, '1);
     env.write_register(ADDR_ECC_CAPTURE, '1);
@@ -251,6 +254,7 @@ class tb_tests;
     env.check_register(ADDR_BUILD, env.build_value(), "BUILD after a write");
     env.check_register(ADDR_STATUS, '0, "STATUS after a write");
     env.check_counter(COUNT_DEC_FRAMES, '0);
+    env.check_counter(COUNT_STAGES_SKIPPED, '0);
     env.check_ecc_registers();
 
     // IRQ_ENABLE byte strobes; without ECC, sources 9 to 11 do not exist and read 0
