@@ -10,8 +10,12 @@ class tb_coverage;
     bit irregular;
     int columns;
     int memory;
+    int length;
     longint unsigned accepted;
     longint unsigned corrected;
+    bit gated;
+    int stages;
+    int settled;
   } frame_t;
 
   typedef struct {
@@ -151,6 +155,16 @@ class tb_coverage;
     add_point("soft_held_until_credit_stop");
     add_point("soft_tlast_with_dec_tlast");
     add_point("ecc_fatal");
+    for (int stage = 0; stage < DECODER_STAGES - 1; stage++)
+    add_point($sformatf("gate_settled_in_stage_%0d", stage));
+    for (int stage = 1; stage < DECODER_STAGES; stage++)
+    add_point($sformatf("gate_skipped_by_stage_%0d", stage));
+    for (int count = 1; count < DECODER_STAGES; count++)
+    add_point($sformatf("gate_skipped_stages_%0d", count));
+    add_point("gate_gated_after_ungated");
+    add_point("gate_ungated_after_gated");
+    add_point("gate_mark_advance_before_start");
+    add_point("gate_mark_advance_after_start");
   endfunction
 
   protected function void count_frame();
@@ -234,6 +248,7 @@ class tb_coverage;
   protected int egress_held;
   protected bit previous_valid;
   protected bit previous_irregular;
+  protected bit previous_gated;
   protected int previous_memory;
   protected longint unsigned previous_last;
 
@@ -282,7 +297,7 @@ class tb_coverage;
     if (bus.dec_out_tvalid === 1'b1 && bus.dec_out_tready === 1'b1 && bus.dec_out_tlast === 1'b1)
     begin
       dec_finished++;
-      if (dec_in_flight.size() > 0) void'(dec_in_flight.pop_front());
+      if (dec_in_flight.size() > 0) gating(dec_in_flight.pop_front(), bus.dec_out_tuser);
     end
     if (shared.has_soft) soft_output();
     if (bus.enc_desc_tvalid === 1'b1 && bus.enc_desc_tready === 1'b1) enc_descriptor();
@@ -357,6 +372,10 @@ class tb_coverage;
     frame.valid = 1'b0;
     frame.accepted = bus.cycle;
     frame.corrected = 0;
+    frame.length = length;
+    frame.gated = 1'b0;
+    frame.stages = 0;
+    frame.settled = -1;
     frame.columns = tb_profile_columns(bank, profile);
     frame.memory = tb_profile_memory(bank, profile);
     frame.irregular = tb_profile_absent(bank, profile) > 0;
@@ -400,6 +419,9 @@ class tb_coverage;
         if (job.early()) count_error(DECODER, ERROR_EARLY);
         if (job.missing()) count_error(DECODER, ERROR_MISSING);
         frame.corrected = job.corrected_ones + job.corrected_zeros;
+        frame.gated = job.gated;
+        frame.stages = job.stages;
+        frame.settled = job.settled;
         break;
       end
     end
@@ -428,6 +450,32 @@ class tb_coverage;
       if (job.missing()) count_error(ENCODER, ERROR_MISSING);
       break;
     end
+  endfunction
+
+  // Stage gating of a frame that has left on dec_out. The stage that settles it comes from the
+  // model. Stages STAGES to 11 skipped it, counted when its status agrees with the model. By the
+  // rule, a frame settled in stage s gets its mark exactly when it starts in stage s + k if
+  // N - 1 + V = k * L, so one advance off is the advance before or after.
+  protected function void gating(frame_t frame, logic [DEC_USER_W-1:0] user);
+    int stages = int'(user[USER_STAGES+:4]);
+    int spacing;
+    int reach;
+    int stage;
+    if (!frame.valid) return;
+    if (frame.settled >= 0 && frame.settled < DECODER_STAGES - 1)
+      hit($sformatf("gate_settled_in_stage_%0d", frame.settled));
+    if (stages == frame.stages && stages > 0 && stages < DECODER_STAGES) begin
+      hit($sformatf("gate_skipped_stages_%0d", DECODER_STAGES - stages));
+      for (stage = stages; stage < DECODER_STAGES; stage++)
+      hit($sformatf("gate_skipped_by_stage_%0d", stage));
+    end
+    if (!frame.gated || frame.settled < 0) return;
+    spacing = tb_stage_spacing();
+    reach   = frame.length - 1 + tb_mark_delay();
+    if ((reach + 1) % spacing == 0 && frame.settled + (reach + 1) / spacing < DECODER_STAGES)
+      hit("gate_mark_advance_before_start");
+    if ((reach - 1) % spacing == 0 && frame.settled + (reach - 1) / spacing < DECODER_STAGES)
+      hit("gate_mark_advance_after_start");
   endfunction
 
   // LLR packets, delimited by tlast, belong to the descriptors in order
@@ -464,6 +512,11 @@ class tb_coverage;
         if (frame.memory != previous_memory && frame.irregular != previous_irregular)
           hit("back_to_back_irregular_regular_memory_change");
       end
+      // Neighbours inside one stage: the frame starts within one stage spacing of the last slot
+      // of the frame before it
+      if (frame.valid && previous_valid && previous_gated != frame.gated &&
+          packet.first <= previous_last + longint'(tb_stage_spacing()))
+        hit(frame.gated ? "gate_gated_after_ungated" : "gate_ungated_after_gated");
       // Every LLR at magnitude 15 and at least three wrong channel decisions corrected. The symbols
       // of one check of a regular profile include all three parity columns, which are never forced,
       // so a wrong check gives at least three corrections while a single wrong symbol gives one.
@@ -471,6 +524,7 @@ class tb_coverage;
         hit("wrong_check_full_magnitude");
       end
       previous_valid = frame.valid;
+      previous_gated = frame.gated;
       previous_irregular = frame.irregular;
       previous_columns = frame.columns;
       previous_memory = frame.memory;
