@@ -17,3 +17,4 @@
 `include "tb_env.svh"
 `include "tb_tests.svh"
 `include "tb_ecc_tests.svh"
+`include "tb_gate_tests.svh"

@@ -183,7 +183,7 @@ module tb_top
   endfunction
 
   initial begin
-    tb_ecc_tests tests;
+    tb_gate_tests tests;
     tests = new(bus);
     tests.has_encoder = ENCODER_EN;
     tests.has_statistics = STATS_EN;

@@ -27,12 +27,14 @@ tb.options_off.profiles := layout
 # Test and seed of every Verilator run per build, and of the runs in the simulator with their sizes
 TB_RUNS := registers:1 loopback:2 random:3 errors:4 commit:5 reset:6 corner:7 latency:8 \
   latency_gaps:10 throughput:9 back_to_back:11 soft_backpressure:12 soft_delay:13 soft_hold:14 \
-  soft_reset:15 ecc_single:16 ecc_double:17
+  soft_reset:15 ecc_single:16 ecc_double:17 gate_noiseless:18 gate_places:19 gate_switching:20
 TB_RUNS_full = $(TB_RUNS)
 TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:36 corner:37 latency:38 \
   latency_gaps:40 throughput:39 soft_backpressure:52 soft_delay:53 soft_hold:54 soft_reset:55 \
-  ecc_single:56 ecc_double:57
-TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46 soft_hold:47 ecc_single:48
+  ecc_single:56 ecc_double:57 gate_random:58 gate_noiseless:59 gate_places:60 gate_together:61 \
+  gate_long:62 gate_invalid:63 gate_reset:64 gate_ecc:65 gate_switching:66
+TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46 soft_hold:47 ecc_single:48 \
+  gate_random:49
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1
