@@ -163,8 +163,8 @@ class tb_coverage;
     add_point($sformatf("gate_skipped_stages_%0d", count));
     add_point("gate_gated_after_ungated");
     add_point("gate_ungated_after_gated");
-    add_point("gate_mark_advance_before_start");
-    add_point("gate_mark_advance_after_start");
+    add_point("gate_rule_mark_before_start");
+    add_point("gate_rule_mark_after_start");
   endfunction
 
   protected function void count_frame();
@@ -473,9 +473,9 @@ class tb_coverage;
     spacing = tb_stage_spacing();
     reach   = frame.length - 1 + tb_mark_delay();
     if ((reach + 1) % spacing == 0 && frame.settled + (reach + 1) / spacing < DECODER_STAGES)
-      hit("gate_mark_advance_before_start");
+      hit("gate_rule_mark_before_start");
     if ((reach - 1) % spacing == 0 && frame.settled + (reach - 1) / spacing < DECODER_STAGES)
-      hit("gate_mark_advance_after_start");
+      hit("gate_rule_mark_after_start");
   endfunction
 
   // LLR packets, delimited by tlast, belong to the descriptors in order

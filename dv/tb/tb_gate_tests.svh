@@ -632,10 +632,12 @@ class tb_gate_tests extends tb_ecc_tests;
     end
 
     foreach (switching[half]) begin
-      counted = stage_switching;
-      batch   = half == 0 ? gated_jobs : ungated_jobs;
+      batch = half == 0 ? gated_jobs : ungated_jobs;
+      tb_gate_watch_pkg::counting = 1'b1;
+      counted = tb_gate_watch_pkg::stage_switching;
       send_back_to_back();
-      switching[half] = stage_switching - counted;
+      switching[half] = tb_gate_watch_pkg::stage_switching - counted;
+      tb_gate_watch_pkg::counting = 1'b0;
     end
     $display(
         "gate switching: %0d toggled stage register bits gated, %0d ungated (%.1f%%), gated frames took %.2f stages on average",

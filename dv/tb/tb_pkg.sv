@@ -417,7 +417,4 @@ package tb_pkg;
   // Failed testbench assertions in tb_top
   int assertion_failures = 0;
 
-  // Toggled datapath register bits of every stage, added up by tb_gate_watch in each advance
-  longint unsigned stage_switching = 0;
-
 endpackage
