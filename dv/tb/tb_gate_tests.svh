@@ -585,11 +585,11 @@ class tb_gate_tests extends tb_ecc_tests;
              flagged_frames);
   endtask
 
-  // The same noisy frames at the FER 1e-2 point of the 5/6 profile (2.7 dB at N = 128), once
+  // The same noisy frames at the FER 1e-2 point of the 5/6 profile (3.26 dB at N = 256), once
   // gated and once not, with the stages' datapath switching counted by tb_gate_watch. A build
   // without K = 18 takes its regular image of the largest memory at 3 dB.
   task test_gate_switching();
-    localparam int unsigned LENGTH = 128;
+    localparam int unsigned LENGTH = 256;
     int count = frames == 0 ? 16 : frames;
     int image = -1;
     int entries[PROFILES];
@@ -609,7 +609,7 @@ class tb_gate_tests extends tb_ecc_tests;
           )))
         image = env.regular[n];
     end
-    ebn0 = 2.7;
+    ebn0 = 3.26;
     if (image < 0) begin
       ebn0  = 3.0;
       image = env.regular[0];
