@@ -101,7 +101,7 @@ class tb_gate_tests extends tb_ecc_tests;
   // Eb/N0 down while frames settle earlier and up while they settle later or never; null when
   // none was found. A noiseless frame settles in stage 0.
   function tb_dec_job settled_dec(int profile, int length, int shorten, int target,
-                                  int tries = 400);
+                                  int tries = 1000);
     tb_dec_job job;
     real ebn0 = 3.0;
     if (target == 0) return env.make_dec(profile, length, shorten, CHANNEL_NOISELESS);
