@@ -59,8 +59,8 @@ class tb_gate_tests extends tb_ecc_tests;
     end
   endfunction
 
-  // Count gated copies of regular images and, with ungated set, one ungated image of another
-  // memory where the build has one
+  // Count gated copies of regular images and, with ungated set, one ungated regular image of
+  // another memory where the build has one
   task gated_tables(int count, bit ungated = 1'b0);
     int entries[PROFILES];
     int pool[$];
@@ -72,8 +72,8 @@ class tb_gate_tests extends tb_ecc_tests;
     end
     if (ungated && count < PROFILES) begin
       pick = pool[0];
-      foreach (env.usable[n]) begin
-        if (env.image_memory(env.usable[n]) != env.image_memory(pool[0])) pick = env.usable[n];
+      foreach (pool[n]) begin
+        if (env.image_memory(pool[n]) != env.image_memory(pool[0])) pick = pool[n];
       end
       entries[count] = pick;
     end
@@ -101,7 +101,7 @@ class tb_gate_tests extends tb_ecc_tests;
   // Eb/N0 down while frames settle earlier and up while they settle later or never; null when
   // none was found. A noiseless frame settles in stage 0.
   function tb_dec_job settled_dec(int profile, int length, int shorten, int target,
-                                  int tries = 1000);
+                                  int tries = 1000, bit report = 1'b1);
     tb_dec_job job;
     real ebn0 = 3.0;
     if (target == 0) return env.make_dec(profile, length, shorten, CHANNEL_NOISELESS);
@@ -114,12 +114,37 @@ class tb_gate_tests extends tb_ecc_tests;
       if (ebn0 > 8.0) ebn0 = 8.0;
       tb_dec_free(job.id);
     end
+    if (report)
+      env.shared.error($sformatf(
+                       "testbench: no frame of profile %0d with N %0d settles in stage %0d after %0d tries",
+                       profile,
+                       length,
+                       target,
+                       tries
+                       ));
+    return null;
+  endfunction
+
+  // The same from any enabled profile with GATE as given, trying them in random order
+  function tb_dec_job settled_any(bit gated, int length, int target);
+    int choices[$];
+    int pick;
+    tb_dec_job job;
+    for (int p = 0; p < PROFILES; p++) begin
+      if (tb_profile_enabled(env.shared.active_bank, p) != 0 && profile_gated(p) == gated)
+        choices.push_back(p);
+    end
+    while (choices.size() > 0) begin
+      pick = random.below(choices.size());
+      job  = settled_dec(choices[pick], length, 0, target, 1000, 1'b0);
+      if (job != null) return job;
+      choices.delete(pick);
+    end
     env.shared.error($sformatf(
-                     "testbench: no frame of profile %0d with N %0d settles in stage %0d after %0d tries",
-                     profile,
+                     "testbench: no frame of a%s gated profile with N %0d settles in stage %0d",
+                     gated ? "" : "n un",
                      length,
-                     target,
-                     tries
+                     target
                      ));
     return null;
   endfunction
@@ -170,7 +195,7 @@ class tb_gate_tests extends tb_ecc_tests;
   // Random traffic of gated and ungated profiles, then neighbours of the two kinds back to back
   task test_gate_random();
     int entries[PROFILES];
-    if (frames == 0) frames = 30;
+    if (frames == 0) frames = 60;
     env.choose_mixed_entries(PROFILES - 1, entries);
     gate_entries(entries, 50);
     env.load_bank(entries);
@@ -299,7 +324,7 @@ class tb_gate_tests extends tb_ecc_tests;
           env.submit_dec(job);
         end
 
-        // A shortened frame, and one held back at the input for a while
+        // A shortened frame
         if (env.shared.has_shortening) begin
           int length;
           int shorten;
@@ -344,13 +369,18 @@ class tb_gate_tests extends tb_ecc_tests;
     names.push_back($sformatf("queue of s + %0d", later - 1));
   endfunction
 
-  // Noiseless frames settled in stage 0 at every place of the mark, alone, back to back and with
-  // stalls; in the second and third round also noisy frames of the same lengths settled in a
-  // later stage where the rule leaves a stage to skip
+  // Noiseless frames settled in stage 0 at every place of the mark, back to back, alone and with
+  // stalls. The rounds back to back and with stalls also have noisy frames of the same lengths
+  // settled in a later stage where the rule leaves a stage to skip. The full-size model is
+  // several times slower, so the full build runs the first round only.
   task test_gate_places();
     int lengths[$];
     string names[$];
+`ifdef HV_LAYOUT
     int rounds = frames == 0 ? 3 : frames;
+`else
+    int rounds = frames == 0 ? 1 : frames;
+`endif
     int profile;
     int reach;
     int settled;
@@ -366,15 +396,15 @@ class tb_gate_tests extends tb_ecc_tests;
           $display("gate places: N %0d, mark %s, STAGES %0d", lengths[n], names[n], job.stages);
         batch.push_back(job);
         reach = (lengths[n] - 1 + mark_delay + spacing - 1) / spacing;
-        if (round == 0 || reach >= DECODER_STAGES - 1 || random.chance(50)) continue;
+        if (round % 3 == 1 || reach >= DECODER_STAGES - 1 || random.chance(50)) continue;
         settled = random.between(1, DECODER_STAGES - 1 - reach);
         job = settled_dec(profile, lengths[n], 0, settled);
         expect_frame(job, settled, rule_stages(1'b1, settled, lengths[n]));
         if (job != null) batch.push_back(job);
       end
       case (round % 3)
-        0: send_alone();
-        1: send_back_to_back();
+        0: send_back_to_back();
+        1: send_alone();
         default: send_stalled();
       endcase
     end
@@ -386,7 +416,6 @@ class tb_gate_tests extends tb_ecc_tests;
   task test_gate_together();
     int count = frames == 0 ? 16 : frames;
     int targets[$];
-    int profile;
     int pick;
     tb_dec_job job;
     gated_tables(2, 1'b1);
@@ -402,8 +431,7 @@ class tb_gate_tests extends tb_ecc_tests;
       for (int stage = 0; stage < DECODER_STAGES - 1; stage++) targets.push_back(stage);
       while (targets.size() > 0) begin
         pick = random.below(targets.size());
-        profile = round == 1 && random.chance(30) ? gated_profile(1'b0) : gated_profile(1'b1);
-        job = settled_dec(profile, spacing, 0, targets[pick]);
+        job  = settled_any(!(round == 1 && random.chance(30)), spacing, targets[pick]);
         if (job != null) begin
           expect_frame(job, targets[pick], rule_stages(job.gated, targets[pick], spacing));
           batch.push_back(job);
@@ -516,7 +544,7 @@ class tb_gate_tests extends tb_ecc_tests;
       env.cycles(64);
       env.llr.stall.paused = 1'b0;
       while (!first.sent) env.cycles(1);
-      env.cycles(random.between(1, 20 * MIN_FRAME));
+      env.cycles(random.between(1, 20 * MIN_FRAME + DECODER_LATENCY));
       $display("cycle %0d: reset with %0d decoded frames outstanding", bus.cycle,
                env.board.dec_expected.size());
       env.reset(random.between(1, 12), 1'b0);
@@ -572,6 +600,8 @@ class tb_gate_tests extends tb_ecc_tests;
       last  = memory == MEMORY_RECORD ? DECODER_STAGES - 2 : DECODER_STAGES - 1;
       stage = random.between(job.stages, last);
       place = make_place(stage, memory, widths[n%widths.size()], 1'b0);
+      $display("cycle %0d: %s, STAGES %0d, injection into stage %0d", bus.cycle, job.describe(),
+               job.stages, stage);
       idle_jobs.push_back(job);
       idle_jobs.push_back(good_dec(gated_profile(1'b0)));
       inject_idle(place);
