@@ -126,7 +126,7 @@ class tb_gate_tests extends tb_ecc_tests;
   endfunction
 
   // The same from any enabled profile with GATE as given, trying them in random order
-  function tb_dec_job settled_any(bit gated, int length, int target);
+  function tb_dec_job settled_any(bit gated, int length, int target, bit report = 1'b1);
     int choices[$];
     int pick;
     tb_dec_job job;
@@ -140,12 +140,13 @@ class tb_gate_tests extends tb_ecc_tests;
       if (job != null) return job;
       choices.delete(pick);
     end
-    env.shared.error($sformatf(
-                     "testbench: no frame of a%s gated profile with N %0d settles in stage %0d",
-                     gated ? "" : "n un",
-                     length,
-                     target
-                     ));
+    if (report)
+      env.shared.error($sformatf(
+                       "testbench: no frame of a%s gated profile with N %0d settles in stage %0d",
+                       gated ? "" : "n un",
+                       length,
+                       target
+                       ));
     return null;
   endfunction
 
@@ -397,8 +398,13 @@ class tb_gate_tests extends tb_ecc_tests;
         batch.push_back(job);
         reach = (lengths[n] - 1 + mark_delay + spacing - 1) / spacing;
         if (round % 3 == 1 || reach >= DECODER_STAGES - 1 || random.chance(50)) continue;
+        // Short frames seldom settle late, so stage 1 stands in when the drawn stage settles none
         settled = random.between(1, DECODER_STAGES - 1 - reach);
-        job = settled_dec(profile, lengths[n], 0, settled);
+        job = settled_any(1'b1, lengths[n], settled, 1'b0);
+        if (job == null) begin
+          settled = 1;
+          job = settled_any(1'b1, lengths[n], settled);
+        end
         expect_frame(job, settled, rule_stages(1'b1, settled, lengths[n]));
         if (job != null) batch.push_back(job);
       end
