@@ -41,6 +41,12 @@ frames of 32 to 4,096 slots.
   three interrupt sources, two bits in each frame's status and a fatal status
   for a broken control word report them, and software can inject one or two
   flipped bits into any stored word to test the reporting.
+- Stage gating: with GATE set in its profile, a frame that one stage finds
+  settled (no hard decision changed, every check satisfied) is skipped by the
+  stages that have not started it yet. Skipping stages hold their datapath
+  registers, the frame status gives the number of stages that ran, a counter
+  adds the stages skipped, and a skipped frame's soft values are ±7. A profile
+  with GATE clear decodes exactly as before.
 - Build options: encoder, statistics counters, shortening, soft output, window
   memory ECC (all present by default). A layout build (`+define+HV_LAYOUT`)
   uses 48 symbols per slot and a maximum memory of 31.
@@ -125,8 +131,10 @@ slow corner and 3.125 ns.
 | fixed-point model against floating-point BP, 5/6 profile, FER 1e-2 (requirement: within 0.3 dB) | 0.078 dB | `make model-accuracy` |
 | the same for the irregular 5/6 profile `k18_m64_irr`, three entries absent (requirement: within 0.3 dB) | model 2.912 dB, BP 3.021 dB, the model 0.109 dB ahead | `make model-accuracy` |
 | FER 1e-2 of the irregular 5/6 profile against the regular one it was cut from (no target) | 0.21 dB worse on the model (2.912 against 2.700 dB), 0.40 dB worse on BP | `make model-accuracy` |
-| `hv_stage` at full size | 728,569 cells, 125,801 um2, slack +208 ps with window memory ECC; 679,372 cells, 104,708 um2, slack +222 ps without | `make synth-hv_stage`, `make synth-no_ecc` |
-| top at full size, stages apart | 318,772 cells, 53,220 um2, slack +362 ps with ECC (least inside it +747 ps in the register file, ideal clock before buffering); 316,608 cells, 52,989 um2, slack +380 ps without | `make synth`, `make synth-no_ecc` |
+| `hv_stage` at full size, with stage gating | 747,002 cells, 128,171 um2, slack +161 ps with window memory ECC; 696,740 cells, 107,050 um2, slack +123 ps without; the least path is the advance's fan-out into the window banks' write enables, as before gating (728,569 cells, 125,801 um2, +208 ps with ECC before gating) | `make synth-hv_stage`, `make synth-no_ecc` |
+| top at full size, stages apart, with the mark channels | 317,350 cells, 53,224 um2, slack +315 ps with ECC, on the last stage's record into the syndrome unit's reliabilities; 316,737 cells, 53,079 um2, slack +350 ps without; the channel registers have +2,434 ps | `make synth`, `make synth-no_ecc` |
+| stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
+| stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
 | `hv_egress` at full size, with the soft output | 56,133 cells, 8,236 um2, slack +463 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 75,756 cells, 10,398 um2, slack +1,055 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
@@ -134,7 +142,7 @@ slow corner and 3.125 ns.
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
-| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners (least WC setup +546.9 ps in `hv_regs`, least hold +9.9 ps at BC in `hv_stage`), every routed netlist proved equal to its RTL. With window memory ECC, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_llr_ingress` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +1,024.8/+57.4, +1,801.8/+4.0 with 307,491 cells and 16 macros; `hv_regs` +659.5/+60.6, +1,628.9/+34.8; `hv_syndrome` +1,927.4/+42.7, +2,246.8/+25.4; `hv_egress` +1,629.1/+61.3, +1,752.2/+27.3; `hv_llr_ingress` +1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder`, `hv_frame_sched` and `hv_cn_array` keep their layouts with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr`, `make pnr-hv_cn_array equiv-hv_cn_array` |
+| layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
 | formal proofs | 28 of 28 pass (25 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths: every single flip corrected, every double flip detected and never miscorrected | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
@@ -187,6 +195,18 @@ codeword width, the stage's injection runs, the register and back-end tests,
 the top-level injection tests, twelve cover points and ten mutants came with
 it. With `ECC_EN` clear the stage synthesizes to the same figures as before.
 
+Stage gating followed, with no build option: the GATE flag of the profile
+table, BUILD bit 30, the STAGES field of the frame status and the
+STAGES_SKIPPED counter. Every stage judges each frame it processes and names a
+settled frame on a mark channel of its own, every record place takes the
+marks, and a stage skips a gated frame whose record arrives marked, with its
+taps idle and its datapath held. The model's settle verdict and skip rule, the
+gating figures, the stage unit test's gating runs, a proof of the window's
+single write of a skipped slot, nine top-level gating tests on the layout
+build (three also on the full build, one on the options-off build), the
+register, back-end and scheduler tests, the cover points and twelve mutants
+came with it.
+
 The results table was filled from the targets it names, run on the RTL with
 window memory ECC, except the full-size synthesis of `hv_shift_net`,
 `hv_egress`, `hv_syndrome` and `hv_encoder` and the layouts of `hv_encoder`,
@@ -202,7 +222,7 @@ Known issues, none of which corrupts data or hangs the block (details in
 - The layout-build K = 24 test profile keeps 4-cycles, because no 4-cycle-free
   table with δ = 2 and M ≤ 32 was found. It affects that profile's error rate
   only, and it decodes as the model predicts.
-- `hv_fec_top.sv`, `hv_stage_chain.sv`, the packages and the interfaces have
+- `hv_fec_top.sv`, the packages and the interfaces have
   no line or branch points, because Verilator counts none for instances and
   continuous assignments, which is all they hold. They are listed in
   `dv/coverage/no_points.txt`, and the option tie-offs of the top are checked
@@ -219,7 +239,7 @@ Known issues, none of which corrupts data or hangs the block (details in
   before window memory ECC on the encoder's K select into its rotators, +362 ps
   with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
   copies of that register.
-- `rtl/hv_stage.sv` holds about 700 lines of logic with ECC, past the house
+- `rtl/hv_stage.sv` holds about 750 lines of logic with ECC and stage gating, past the house
   guide of about 600.
 - The SECDED encoder and decoder each build the same table of Hamming
   positions.
@@ -232,6 +252,17 @@ Known issues, none of which corrupts data or hangs the block (details in
   1e-2, so its crossing moves by 0.02 to 0.05 dB with one frame error.
 - Absent entries still read and write their window, history and bank words,
   which costs power but keeps every access pattern of a regular profile.
+- Stage gating saves little for the 5/6 profile at N = 256 near its FER 1e-2
+  point: frames there settle mostly in stages 6 to 10, and a frame of 256
+  slots must settle by stage 7 to be skipped at all, so 2.56% of the
+  stage-slots are skipped at 3.26 dB (17.80% at 3.50 dB). Short frames save
+  most (see the table in the interface specification).
+- A skipped stage zeroes its rotators' inputs rather than holding their last
+  value, which costs one toggle at the frame boundary.
+- The top-level and stage test models pass Verilator an empty hierarchical
+  parameters file, a workaround for a Verilator defect (upstream issue 7009)
+  that otherwise builds the parameterized stage into the top model a second
+  time. It should go once Verilator links such blocks by itself.
 
 Not run:
 
