@@ -1,5 +1,6 @@
 # Formal proofs of the primitives, the SECDED code, the register file, the egress, the descriptor
-# queues, the stage's record queue and the decoder front end, and the checks of their SVA twins
+# queues, the stage's record queue and window, and the decoder front end, and the checks of their SVA
+# twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -11,8 +12,11 @@ FORMAL_EGRESS := egress_credit egress_credit_hard egress_lead egress_order egres
 FORMAL_RECORD_QUEUE := record_queue record_queue_layout
 FORMAL_SCHED := sched_order sched_slots sched_advance
 FORMAL_SECDED := secded_16 secded_32 secded_48 secded_57 secded_37
+# The window's skipped and empty slots, two parts of the layout build's banks per proof
+FORMAL_WINDOW := $(addprefix window_skip_,0 1 2 3 4 5 6 7 8 9 10 11) window_skip_data
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
-  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps $(FORMAL_SECDED)
+  $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps $(FORMAL_SECDED) \
+  $(FORMAL_WINDOW)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -23,6 +27,7 @@ ingress_buffer.sby := dv/formal/hv_llr_ingress.sby
 $(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.sby))
 desc_queue_stamps.sby := dv/formal/hv_desc_queue.sby
 $(foreach proof,$(FORMAL_SECDED),$(eval $(proof).sby := dv/formal/hv_secded.sby))
+$(foreach proof,$(FORMAL_WINDOW),$(eval $(proof).sby := dv/formal/hv_window_mem.sby))
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
@@ -80,8 +85,9 @@ FORMAL_SCHED_TWINS := rtl/check/hv_frame_sched_formal_checker.sv \
   rtl/check/hv_frame_sched_formal_binds.sv $(FORMAL_INGRESS_TWINS) $(FORMAL_DESC_QUEUE_TWINS)
 # The SECDED twin is instantiated in its own testbench, which draws the data and the flips
 FORMAL_SECDED_TWINS := rtl/check/hv_secded_formal_checker.sv
+FORMAL_WINDOW_TWINS := rtl/check/hv_window_mem_formal_checker.sv rtl/check/hv_window_mem_formal_binds.sv
 FORMAL_TWINS := $(FORMAL_PRIM_TWINS) $(FORMAL_REGS_TWINS) $(FORMAL_EGRESS_TWINS) $(FORMAL_ENC_TWINS) \
-  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS) $(FORMAL_SECDED_TWINS)
+  $(FORMAL_QUEUE_TWINS) $(FORMAL_SCHED_TWINS) $(FORMAL_SECDED_TWINS) $(FORMAL_WINDOW_TWINS)
 # Each unit with the primitive checkers and its own, so that checkers of units still being written
 # stay out of these builds
 FORMAL_PRIM_CHECKERS := rtl/check/hv_ram_1r1w_checker.sv rtl/check/hv_fifo_checker.sv \
@@ -110,17 +116,19 @@ FORMAL_ENC_DPI := -Idv/model $(ENC_DPI)
 FORMAL_ENC_RUN := +seed=$(FORMAL_SVA_SEED) +frames=$(ENC_SIM_FRAMES) \
   +profiles=$(FORMAL_SVA_DIR)/profiles-enc.txt
 FORMAL_QUEUE_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/hv_record_queue.sv $(FORMAL_QUEUE_TWINS)
+FORMAL_WINDOW_LINT := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv -f $(PRIM_LIST) rtl/hv_window_taps.sv \
+  rtl/hv_window_mem.sv $(FORMAL_WINDOW_TWINS)
 FORMAL_SCHED_SOURCES := $(SCHED_SOURCES) $(FORMAL_SCHED_TWINS)
 FORMAL_SECDED_SOURCES := rtl/prim/hv_prim_pkg.sv \
   rtl/prim/hv_secded_encode.sv rtl/prim/hv_secded_decode.sv dv/prim/tb_prim_pkg.sv \
   $(FORMAL_SECDED_TWINS) dv/formal/tb_secded_lane.sv dv/formal/tb_secded.sv
-# The stage testbench with the record queue twin, built by blocks like its own test
+# The stage testbench with the record queue and window twins, built by blocks like its own test
 FORMAL_STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(FORMAL_QUEUE_TWINS) \
-  -f dv/stage/tb_stage.f
+  $(FORMAL_WINDOW_TWINS) -f dv/stage/tb_stage.f
 FORMAL_STAGE_RUN := +seed=$(FORMAL_SVA_SEED) +profiles=$(FORMAL_SVA_DIR)/profiles-stage.txt
 
-# The register file, the record queue and the LLR ingress have no flat wrapper, so their twins are
-# linted alone or inside a testbench, and only messages about the twins count.
+# The register file, the record queue, the window and the LLR ingress have no flat wrapper, so their
+# twins are linted alone or inside a testbench, and only messages about the twins count.
 formal-sva: $(STAGE_DPI_LIBRARY).so
 	@mkdir -p $(FORMAL_SVA_DIR)
 	$(VERIBLE_FORMAT) --verify --inplace $(FORMAL_TWINS) rtl/check/hv_skid_buf_checker.sv \
@@ -161,6 +169,10 @@ formal-sva: $(STAGE_DPI_LIBRARY).so
 	  $(FORMAL_QUEUE_LINT) > $(FORMAL_SVA_DIR)/record-queue-lint.log 2>&1 || true
 	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/record-queue-lint.log
 	$(SLANG) $(SLANG_FLAGS) --top hv_record_queue $(FORMAL_QUEUE_LINT)
+	$(VERILATOR) --lint-only -Wall --top-module hv_window_mem $(LINT_WAIVERS) \
+	  $(FORMAL_WINDOW_LINT) > $(FORMAL_SVA_DIR)/window-lint.log 2>&1 || true
+	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/window-lint.log
+	$(SLANG) $(SLANG_FLAGS) --top hv_window_mem $(FORMAL_WINDOW_LINT)
 	$(VERILATOR) --lint-only -Wall --timing --top-module tb_sched $(LINT_WAIVERS) \
 	  $(FORMAL_SCHED_SOURCES) > $(FORMAL_SVA_DIR)/sched-lint.log 2>&1 || true
 	! grep -A4 -E '^%(Warning|Error).*_formal_' $(FORMAL_SVA_DIR)/sched-lint.log
