@@ -7,7 +7,7 @@ module tb_stage;
   localparam int unsigned CHECK_BITS = $bits(check_record_t);
   localparam int unsigned IMAGE_BITS = PROFILE_WORDS * 32;
   localparam int unsigned CHAIN_LATENCY = STAGES * STAGE_LATENCY;
-  localparam int unsigned MAX_PROFILES = 64;
+  localparam int unsigned MAX_PROFILES = 96;
   localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
 `ifdef HV_LAYOUT
   localparam bit LAYOUT = 1'b1;
@@ -55,8 +55,26 @@ module tb_stage;
     input bit [POST_BITS-1:0] posterior,
     input bit [CHECK_BITS-1:0] check
   );
-  import "DPI-C" function int tb_frame_finish(input int frame);
+  import "DPI-C" function int tb_frame_finish(
+    input int frame,
+    input int links
+  );
   import "DPI-C" function void tb_frame_excuse(input int frame);
+  import "DPI-C" function int tb_frame_excused(input int frame);
+  import "DPI-C" function int tb_frame_stage_settles(input int frame);
+  import "DPI-C" function void tb_frame_skip(input int frame);
+  import "DPI-C" function int tb_frame_chain_processed(
+    input int frame,
+    input int stage
+  );
+  import "DPI-C" function int tb_frame_chain_settles(
+    input int frame,
+    input int stage
+  );
+  import "DPI-C" function int tb_frame_chain_marked(
+    input int frame,
+    input int stage
+  );
   import "DPI-C" function int tb_profile_memory(input int profile);
 
   typedef enum logic [1:0] {
@@ -65,16 +83,26 @@ module tb_stage;
     SLOT_MARKER
   } slot_kind_e;
 
-  // One interval of the schedule, and the injection to arm once it is presented
+  // One interval of the schedule, the mark driven on the single stage's channels with it, and the
+  // injection to arm once it is presented. The chain takes the record as the scheduler sends it,
+  // and the single stage may take it marked or with stages already skipped.
   typedef struct {
     slot_kind_e kind;
     int frame;
     int slot;
     slot_tag_t tag;
     frame_record_t record;
+    frame_record_t stage_record;
+    marks_t marks;
     int advance_percent;
     int arm;
   } plan_t;
+
+  // What the single stage does with a frame
+  typedef struct {
+    bit skipped;
+    bit marked;
+  } gating_t;
 
   // An injection, the frame that owns the flipped word and what the stage must report
   typedef struct {
@@ -122,6 +150,7 @@ module tb_stage;
   ecc_event_t stage_event;
   logic plain_applied;
   ecc_event_t plain_event;
+  marks_t stage_marks;
   mark_t stage_settled;
   mark_t plain_settled;
 
@@ -146,7 +175,7 @@ module tb_stage;
       .inject(inject),
       .inject_applied(stage_applied),
       .ecc_event(stage_event),
-      .marks('0),
+      .marks(stage_marks),
       .settled(stage_settled)
   );
 
@@ -173,7 +202,7 @@ module tb_stage;
       .inject(inject),
       .inject_applied(plain_applied),
       .ecc_event(plain_event),
-      .marks('0),
+      .marks(stage_marks),
       .settled(plain_settled)
   );
 
@@ -192,6 +221,24 @@ module tb_stage;
       .ecc(chain_ecc)
   );
 
+  // Slots leaving each stage of the chain, and each stage's verdict
+  slot_tag_t link_tag[1:STAGES];
+  posterior_slot_t link_posterior[1:STAGES];
+  check_record_t link_check[1:STAGES];
+  logic link_record_valid[1:STAGES];
+  frame_record_t link_record[1:STAGES];
+  mark_t [STAGES-1:0] chain_settled;
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_link
+    assign link_tag[stage] = chain.link[stage].tag;
+    assign link_posterior[stage] = chain.link[stage].posterior;
+    assign link_check[stage] = chain.link[stage].check;
+    assign link_record_valid[stage] = chain.link[stage].record_valid;
+    assign link_record[stage] = chain.link[stage].record;
+  end
+
+  assign chain_settled = chain.settled;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -203,8 +250,10 @@ module tb_stage;
 
   assign flow.credit = 1'b0;
 
-  // Profiles
+  // Profiles, and the twin of each with GATE set
   profile_t profile_of[MAX_PROFILES];
+  bit [IMAGE_BITS-1:0] image_of[MAX_PROFILES];
+  int gated_of[int];
   int profile_list[$];
   int alternate_list[2][$];
   int irregular_list[$];
@@ -216,8 +265,10 @@ module tb_stage;
     int unsigned modulus;
     config_word = image[31:0];
     modulus = int'(config_word[14:8]);
+    profile.gate = config_word[24];
     profile.ksel = ksel_e'(config_word[5:4]);
     profile.offset = config_word[18:16];
+    profile.soft_shift = config_word[22:20];
     profile.modulus = config_word[14:8];
     for (int j = 0; j < ROWS; j++) begin
       for (int k = 0; k < MAX_COLUMNS; k++) begin
@@ -248,9 +299,25 @@ module tb_stage;
     int index = tb_profile_add(image);
     if (index >= 0) begin
       profile_of[index] = parse_profile(image);
+      image_of[index]   = image;
       profile_count++;
     end
     return index;
+  endfunction
+
+  function automatic int gated_twin(int index);
+    bit [IMAGE_BITS-1:0] image;
+    if (!gated_of.exists(index)) begin
+      image = image_of[index];
+      image[24] = 1'b1;
+      gated_of[index] = add_profile(image);
+      if (gated_of[index] < 0) begin
+        $display("profile %0d refused with GATE set", index);
+        errors++;
+        gated_of[index] = index;
+      end
+    end
+    return gated_of[index];
   endfunction
 
   // Profile images named one per line in the file given by +profiles=
@@ -294,6 +361,7 @@ module tb_stage;
       return 0;
     end
     profile_of[index] = parse_profile(image);
+    image_of[index]   = image;
     profile_count++;
     return index;
   endfunction
@@ -323,6 +391,8 @@ module tb_stage;
   int frames_made;
   int frames_per_k[4];
   int irregular_frames;
+  frame_number_t next_number;
+  gating_t gating_of[int];
 
   task automatic add_empty(int count, int advance_percent);
     for (int n = 0; n < count; n++) begin
@@ -333,6 +403,8 @@ module tb_stage;
       entry.tag = '0;
       entry.tag.index = SLOT_INDEX_W'(tb_random(1 << SLOT_INDEX_W));
       entry.record = '0;
+      entry.stage_record = '0;
+      entry.marks = '0;
       entry.advance_percent = advance_percent;
       entry.arm = -1;
       plan.push_back(entry);
@@ -350,6 +422,8 @@ module tb_stage;
     entry.record.error = 1'b1;
     entry.record.tag = TAG_W'(tb_random(1 << TAG_W));
     entry.record.length = FRAME_LEN_W'(tb_random(1 << FRAME_LEN_W));
+    entry.stage_record = entry.record;
+    entry.marks = '0;
     entry.advance_percent = advance_percent;
     entry.arm = -1;
     plan.push_back(entry);
@@ -386,6 +460,9 @@ module tb_stage;
     record.forced_slot = SLOT_INDEX_W'(user_bits / info_bits);
     record.forced_info = INFO_W'(user_bits % info_bits);
     record.profile = profile_of[profile];
+    record.number = next_number;
+    next_number++;
+    gating_of[frame] = '{skipped: 1'b0, marked: 1'b0};
     frames_made++;
     frames_per_k[profile_of[profile].ksel]++;
     if (profile_irregular(profile)) irregular_frames++;
@@ -407,6 +484,8 @@ module tb_stage;
         entry.tag.tlast_missing = 1'(tb_random(2));
       end
       entry.record = slot == 0 ? record : '0;
+      entry.stage_record = entry.record;
+      entry.marks = '0;
       entry.advance_percent = advance_percent;
       entry.arm = -1;
       plan.push_back(entry);
@@ -816,12 +895,205 @@ module tb_stage;
     add_empty(8, 50);
   endtask
 
-  // Drive and check
+  // Stage gating runs: +gate. Directed cases drive the single stage's mark channels around a
+  // frame's push, and mixed gated and ungated frames settle in different stages of the chain.
+  typedef enum int {
+    GATE_MARKED_IN,
+    GATE_MARK_AT_PUSH,
+    GATE_MARK_BEFORE_MARKED_IN,
+    GATE_MARK_BEFORE,
+    GATE_MARK_AFTER_PUSH,
+    GATE_MARK_HELD,
+    GATE_MARK_AT_DEPARTURE,
+    GATE_MARK_AFTER_DEPARTURE,
+    GATE_OTHER_NUMBER,
+    GATE_UNGATED_MARKED,
+    GATE_UNMARKED,
+    GATE_CASES
+  } gate_case_e;
+
+  int gate_cases[GATE_CASES];
+
+  // A mark of the given number in the advance of plan entry index, on a channel still free there
+  task automatic add_mark(int index, frame_number_t number);
+    int channel = tb_random(MARK_CHANNELS);
+    if (index < 0) return;
+    while (plan.size() <= index) add_empty(1, 80);
+    for (
+        int attempt = 0; attempt < MARK_CHANNELS && plan[index].marks[channel].valid; attempt++
+    ) begin
+      channel = (channel + 1) % MARK_CHANNELS;
+    end
+    if (plan[index].marks[channel].valid) begin
+      $display("no free mark channel at plan entry %0d", index);
+      errors++;
+      return;
+    end
+    plan[index].marks[channel] = '{valid: 1'b1, number: number};
+  endtask
+
+  // A number that no held record carries: the frames around the current one are numbered in turn
+  function automatic frame_number_t far_number();
+    return next_number + frame_number_t'(2 ** (FRAME_NUMBER_W - 1));
+  endfunction
+
+  // Gaps with error markers that come in marked and meet marks of their own
+  task automatic add_gate_gap(int longest, int advance_percent);
+    int start = plan.size();
+    add_gap(longest, advance_percent);
+    for (int index = start; index < plan.size(); index++) begin
+      if (plan[index].kind == SLOT_MARKER) begin
+        plan[index].stage_record.marked  = 1'(tb_random(2));
+        plan[index].stage_record.skipped = stage_count_t'(tb_random(STAGES));
+        if (tb_random(2) == 0) add_mark(index, far_number());
+        if (tb_random(2) == 0) add_mark(index, far_number() + 1'b1);
+      end
+    end
+  endtask
+
+  task automatic add_gate_case(gate_case_e kind, int gated, int ungated, int length, int noiseless,
+                               int advance_percent);
+    int profile = kind == GATE_UNGATED_MARKED ? ungated : gated;
+    int first;
+    frame_number_t number;
+    bit skip = 1'b0;
+    bit marked = 1'b1;
+    add_frame(profile, length, random_shorten(profile, length), noiseless, advance_percent);
+    first = last_frame_start;
+    number = plan[first].record.number;
+    plan[first].stage_record.skipped = stage_count_t'(tb_random(STAGES - 1));
+    case (kind)
+      GATE_MARKED_IN: begin
+        plan[first].stage_record.marked = 1'b1;
+        skip = 1'b1;
+      end
+      GATE_MARK_AT_PUSH: begin
+        add_mark(first, number);
+        skip = 1'b1;
+      end
+      GATE_MARK_BEFORE_MARKED_IN: begin
+        add_mark(first - 1, number);
+        plan[first].stage_record.marked = 1'b1;
+        skip = 1'b1;
+      end
+      GATE_MARK_BEFORE: begin
+        add_mark(first - 1, number);
+        marked = 1'b0;
+      end
+      GATE_MARK_AFTER_PUSH: add_mark(first + 1, number);
+      GATE_MARK_HELD: add_mark(first + 2 + tb_random(int'(STAGE_LATENCY) - 3), number);
+      GATE_MARK_AT_DEPARTURE: add_mark(first + int'(STAGE_LATENCY) - 1, number);
+      GATE_MARK_AFTER_DEPARTURE: begin
+        add_mark(first + int'(STAGE_LATENCY) + tb_random(2), number);
+        marked = 1'b0;
+      end
+      GATE_OTHER_NUMBER: begin
+        add_mark(first, far_number());
+        marked = 1'b0;
+      end
+      GATE_UNGATED_MARKED: begin
+        if (tb_random(2) == 0) plan[first].stage_record.marked = 1'b1;
+        else add_mark(first, number);
+      end
+      default: marked = 1'b0;
+    endcase
+    if (skip) tb_frame_skip(last_frame);
+    gating_of[last_frame] = '{skipped: skip, marked: marked};
+    gate_cases[kind]++;
+  endtask
+
+  task automatic build_gate_plan();
+    bit short_plan = $test$plusargs("short");
+    int rounds = short_plan ? 2 : 5;
+    int chain_frames = short_plan ? 12 : 40;
+    int longest = LAYOUT ? 520 : 880;
+    int regular[$];
+    int gated[$];
+    foreach (profile_list[n]) begin
+      if (!profile_irregular(profile_list[n])) regular.push_back(profile_list[n]);
+    end
+    foreach (regular[n]) gated.push_back(gated_twin(regular[n]));
+    foreach (irregular_list[n]) begin
+      regular.push_back(irregular_list[n]);
+      gated.push_back(gated_twin(irregular_list[n]));
+    end
+
+    add_empty(8, 60);
+    for (int n = 0; n < 3; n++) begin
+      int choice = tb_random(regular.size());
+      add_frame(regular[choice], MIN_FRAME + tb_random(100), 0, 0, 70);
+      add_gap(3, 70);
+    end
+
+    // Each case on frames of every kind, with gaps, error markers and stalls, and sometimes back
+    // to back
+    for (int round = 0; round < rounds; round++) begin
+      for (int kind = 0; kind < GATE_CASES; kind++) begin
+        int choice = tb_random(regular.size());
+        int length = tb_random(
+            4
+        ) == 0 ? int'(STAGE_LATENCY) + tb_random(
+            60
+        ) : MIN_FRAME + tb_random(
+            60
+        );
+        int percent = 50 + tb_random(51);
+        add_gate_case(gate_case_e'(kind), gated[choice], regular[choice], length, int'(tb_random(2
+                      ) == 0), percent);
+        if (tb_random(3) != 0) add_gate_gap(3, percent);
+      end
+    end
+    add_gate_gap(6, 70);
+
+    // Gated and ungated frames through the chain, of lengths that the skip rule tells apart,
+    // noiseless and noisy, back to back and with stalls
+    for (int n = 0; n < chain_frames; n++) begin
+      int choice = tb_random(regular.size());
+      int profile = tb_random(4) == 0 ? regular[choice] : gated[choice];
+      int length = tb_random(
+          3
+      ) == 0 ? MIN_FRAME + tb_random(
+          longest - int'(MIN_FRAME)
+      ) : MIN_FRAME + tb_random(
+          100
+      );
+      add_frame(profile, length, random_shorten(profile, length), int'(tb_random(3) == 0),
+                60 + tb_random(41));
+      if (tb_random(2) == 0) add_gate_gap(2, 80);
+    end
+    add_empty(8, 50);
+  endtask
+
+  // Drive and check. The inner stages of the chain are checked with +links and in gating runs.
   int interval;
   bit stepped;
   bit running;
+  bit gate_mode;
+  bit check_links;
   int stage_slots;
   int chain_slots;
+  int link_slots;
+  int settled_checked;
+  int chain_settled_checked;
+
+  // Frames by the lowest chain stage that settled them (the first entry for none), and skipped
+  // frames by the distance from that stage to the first one that skipped them
+  int settled_in[STAGES+1];
+  int skip_distance[STAGES+1];
+
+  function automatic void count_frame(int frame);
+    int settled = -1;
+    int first_skip = -1;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (tb_frame_chain_processed(frame, stage) == 0) begin
+        if (first_skip < 0) first_skip = stage;
+      end else if (tb_frame_chain_settles(frame, stage) != 0 && settled < 0) begin
+        settled = stage;
+      end
+    end
+    settled_in[settled+1]++;
+    if (first_skip >= 0) skip_distance[first_skip-settled]++;
+  endfunction
 
   function automatic plan_t entry_at(int index);
     plan_t entry;
@@ -831,6 +1103,8 @@ module tb_stage;
     entry.slot = 0;
     entry.tag = '0;
     entry.record = '0;
+    entry.stage_record = '0;
+    entry.marks = '0;
     entry.advance_percent = 80;
     entry.arm = -1;
     return entry;
@@ -910,7 +1184,8 @@ module tb_stage;
     stage_in.posterior = stage_posterior;
     stage_in.check = stage_check;
     stage_in.record_valid = entry.kind != SLOT_EMPTY && (entry.kind == SLOT_MARKER || entry.slot == 0);
-    stage_in.record = entry.record;
+    stage_in.record = entry.stage_record;
+    stage_marks = entry.marks;
     stage_in.ecc = entry_ecc(index);
     chain_in.tag = entry.tag;
     chain_in.posterior = chain_posterior;
@@ -921,10 +1196,30 @@ module tb_stage;
     if (entry.arm >= 0) arm_pending = entry.arm;
   endtask
 
-  function automatic int check_slot(string path, int index, int chain_side, slot_tag_t tag,
+  // The record that leaves the single stage (link 0) or chain stage link - 1 with a frame's first
+  // slot: marked as the stage or the chain should have marked it, and counting the stages that
+  // skipped the frame
+  function automatic frame_record_t expected_record(plan_t entry, int link);
+    frame_record_t record;
+    if (link == 0) begin
+      record = entry.stage_record;
+      record.marked = gating_of[entry.frame].marked;
+      record.skipped = entry.stage_record.skipped + stage_count_t'(gating_of[entry.frame].skipped);
+    end else begin
+      record = entry.record;
+      record.marked = tb_frame_chain_marked(entry.frame, link - 1) != 0;
+      for (int stage = 0; stage < link; stage++) begin
+        record.skipped += stage_count_t'(tb_frame_chain_processed(entry.frame, stage) == 0);
+      end
+    end
+    return record;
+  endfunction
+
+  function automatic int check_slot(string path, int index, int link, slot_tag_t tag,
                                     posterior_slot_t posterior, check_record_t check,
                                     logic record_valid, frame_record_t record);
     plan_t entry;
+    frame_record_t expected;
     int found = 0;
     if (index < 0) begin
       if (tag.valid || record_valid) begin
@@ -946,9 +1241,12 @@ module tb_stage;
         end
       end
       SLOT_MARKER: begin
-        if (record_valid !== 1'b1 || record.error !== 1'b1 || record.tag !== entry.record.tag) begin
-          $display("%s interval %0d: error marker left as record_valid %b, error %b, tag %h", path,
-                   interval, record_valid, record.error, record.tag);
+        if (record_valid !== 1'b1 || record.error !== 1'b1 || record.tag !== entry.record.tag ||
+            record.marked !== 1'b0 || record.skipped !== '0) begin
+          $display(
+              "%s interval %0d: error marker left as record_valid %b, error %b, tag %h, marked %b, skipped %0d",
+              path, interval, record_valid, record.error, record.tag, record.marked,
+              record.skipped);
           found++;
         end
       end
@@ -957,17 +1255,57 @@ module tb_stage;
           $display("%s interval %0d: record_valid %b on slot %0d", path, interval, record_valid,
                    entry.slot);
           found++;
-        end else if (entry.slot == 0 && record !== entry.record) begin
-          $display("%s interval %0d: frame record changed", path, interval);
-          found++;
+        end else if (entry.slot == 0) begin
+          expected = expected_record(entry, link);
+          if (record !== expected) begin
+            $display(
+                "%s interval %0d: frame %0d record changed: number %0d marked %b skipped %0d, expected %0d %b %0d",
+                path, interval, entry.frame, record.number, record.marked, record.skipped,
+                expected.number, expected.marked, expected.skipped);
+            found++;
+          end
         end
-        found += tb_slot_check(entry.frame, entry.slot, chain_side, posterior, check);
-        if (chain_side == 0) stage_slots++;
-        else chain_slots++;
-        if (chain_side != 0 && entry.tag.last) found += tb_frame_finish(entry.frame);
+        found += tb_slot_check(entry.frame, entry.slot, link, posterior, check);
+        if (link == 0) stage_slots++;
+        else if (link == int'(STAGES)) chain_slots++;
+        else link_slots++;
+        if (link == int'(STAGES) && entry.tag.last) begin
+          count_frame(entry.frame);
+          found += tb_frame_finish(entry.frame, int'(check_links));
+        end
       end
     endcase
     return found;
+  endfunction
+
+  // A stage's verdict on the frame whose last slot it sampled MARK_STAGE_STEPS advances ago. The
+  // output of the advance that sampled interval i is checked at interval i + 1. Stage -1 is the
+  // single stage, whose verdict is not checked after a double flip changed its data.
+  localparam int unsigned SETTLED_DELAY = MARK_STAGE_STEPS + 1;
+
+  function automatic int check_settled(string path, int index, int stage, mark_t settled,
+                                       bit plain_stage = 1'b0);
+    plan_t entry = entry_at(index);
+    bit expected = 1'b0;
+    frame_number_t number = '0;
+    if (index >= 0 && entry.kind == SLOT_FRAME && entry.tag.last) begin
+      if (stage < 0) begin
+        if (!plain_stage && tb_frame_excused(entry.frame) != 0) return 0;
+        expected = tb_frame_stage_settles(entry.frame) != 0;
+        number   = plan[index-entry.slot].stage_record.number;
+      end else begin
+        expected = tb_frame_chain_settles(entry.frame, stage) != 0;
+        number   = plan[index-entry.slot].record.number;
+      end
+    end
+    if (settled.valid !== expected || (expected && settled.number !== number)) begin
+      $display("%s interval %0d: settled %b number %0d, expected %b number %0d", path, interval,
+               settled.valid, settled.number, expected, number);
+      return 1;
+    end
+    if (expected && stage < 0 && !plain_stage) settled_checked++;
+    if (expected && stage >= 0) chain_settled_checked++;
+    return 0;
   endfunction
 
   task automatic check_outputs();
@@ -990,13 +1328,41 @@ module tb_stage;
     errors += check_slot(
         "chain",
         interval - int'(CHAIN_LATENCY),
-        1,
+        STAGES,
         chain_out.tag,
         chain_out.posterior,
         chain_out.check,
         chain_out.record_valid,
         chain_out.record
     );
+    if (check_links) begin
+      for (int link = 1; link < STAGES; link++) begin
+        errors += check_slot(
+            $sformatf(
+                "chain stage %0d", link - 1
+            ),
+            interval - link * int'(STAGE_LATENCY),
+            link,
+            link_tag[link],
+            link_posterior[link],
+            link_check[link],
+            link_record_valid[link],
+            link_record[link]
+        );
+      end
+    end
+    errors += check_settled("stage", interval - int'(SETTLED_DELAY), -1, stage_settled);
+    errors += check_settled("plain", interval - int'(SETTLED_DELAY), -1, plain_settled, 1'b1);
+    for (int stage = 0; stage < STAGES; stage++) begin
+      errors += check_settled(
+          $sformatf(
+              "chain stage %0d", stage
+          ),
+          interval - stage * int'(STAGE_LATENCY) - int'(SETTLED_DELAY),
+          stage,
+          chain_settled[stage]
+      );
+    end
   endtask
 
   // Injections: one arm pulse each, in the cycle the injection asks for
@@ -1109,9 +1475,40 @@ module tb_stage;
     return found;
   endfunction
 
+  // Directed cases and the chain's settling and skipping were all reached. A short run needs
+  // fewer settling stages.
+  function automatic int check_gate_coverage();
+    bit short_plan = $test$plusargs("short");
+    bit narrow;
+    int found = 0;
+    int stages_settling = 0;
+    int spans = 0;
+    for (int kind = 0; kind < GATE_CASES; kind++) begin
+      if (gate_cases[kind] == 0) begin
+        $display("gating case %s not run", gate_case_e'(kind));
+        found++;
+      end
+    end
+    for (int stage = 0; stage < STAGES; stage++) stages_settling += int'(settled_in[stage+1] != 0);
+    for (int distance = 2; distance <= STAGES; distance++) spans += skip_distance[distance];
+    narrow = settled_checked == 0 || chain_settled_checked == 0;
+    if (short_plan) narrow |= stages_settling < 2 || skip_distance[1] + spans == 0;
+    else narrow |= stages_settling < 3 || skip_distance[1] == 0 || spans == 0;
+    if (narrow) begin
+      $display(
+          "gating run too narrow: %0d stage and %0d chain verdicts, %0d settling stages, %0d and %0d frames skipped one and more stages after settling",
+          settled_checked, chain_settled_checked, stages_settling, skip_distance[1], spans);
+      found++;
+    end
+    return found;
+  endfunction
+
   initial begin
     longint seed;
     int cycles;
+    string settled_text;
+    string skipped_text;
+    string cases_text;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_init(int'(LAYOUT), seed);
     errors = 0;
@@ -1119,9 +1516,13 @@ module tb_stage;
     record_has_reader = ecc_mode != "silent";
     inject_arm = 1'b0;
     inject = '0;
+    next_number = '0;
+    gate_mode = $test$plusargs("gate");
+    check_links = gate_mode || $test$plusargs("links");
     load_profile_files();
     make_profiles();
-    if (ecc_mode == "") build_plan();
+    if (gate_mode) build_gate_plan();
+    else if (ecc_mode == "") build_plan();
     else build_ecc_plan();
     $display(
         "seed %0d: %0d profiles, %0d frames (K 6/12/18/24: %0d/%0d/%0d/%0d, %0d irregular), %0d slots",
@@ -1150,6 +1551,21 @@ module tb_stage;
     end
     $display("%0d cycles, %0d advances, %0d stage slots and %0d chain slots checked", cycles,
              interval, stage_slots, chain_slots);
+    $display("%0d inner chain slots, %0d stage and %0d chain stage verdicts checked", link_slots,
+             settled_checked, chain_settled_checked);
+    settled_text = "";
+    skipped_text = "";
+    foreach (settled_in[n]) settled_text = $sformatf("%s %0d", settled_text, settled_in[n]);
+    foreach (skip_distance[n]) skipped_text = $sformatf("%s %0d", skipped_text, skip_distance[n]);
+    $display("frames settled first in no stage and in stages 0 to %0d:%s", STAGES - 1,
+             settled_text);
+    $display("frames skipped 0 to %0d stages after settling:%s", STAGES, skipped_text);
+    if (gate_mode) begin
+      cases_text = "";
+      foreach (gate_cases[n]) cases_text = $sformatf("%s %0d", cases_text, gate_cases[n]);
+      $display("gating cases:%s", cases_text);
+      errors += check_gate_coverage();
+    end
     errors += check_injections();
     if (ecc_mode != "" && injections.size() == 0) begin
       $display("ECC run %s without injections", ecc_mode);

@@ -24,12 +24,18 @@ struct Frame {
   std::vector<hv_check_record> stage_record_in;
   std::vector<int8_t> stage_out;
   std::vector<hv_check_record> stage_record_out;
+  bool stage_settles = false;
   std::vector<int8_t> chain_in;
-  std::vector<int8_t> chain_out;
-  std::vector<hv_check_record> chain_record_out;
+  // Output of each chain stage, with the gating rule applied
+  std::vector<std::vector<int8_t>> link_out;
+  std::vector<std::vector<hv_check_record>> link_record_out;
+  std::vector<uint8_t> stage_processed;
+  std::vector<uint8_t> stage_settled;
+  int settled_stage = -1;
   std::vector<uint8_t> chain_hard;
   int stage_checked = 0;
   int chain_checked = 0;
+  int links_checked = 0;
   // A double flip in the stage's data lets the frame differ there, so its mismatches are only counted
   bool excused = false;
   int excused_mismatches = 0;
@@ -301,25 +307,43 @@ int tb_frame_make(int profile_index, int length, int shorten, int noiseless, int
     }
   }
 
-  // Chain, keeping one stage's input for the single stage
+  // Chain, keeping one stage's input for the single stage. A gated frame is skipped from the
+  // stage at the stage spacing times that many stages past the lowest settling one, with the skip
+  // distance N - 1 + V.
   int tapped = draw(build.stages - 1);
   bool tap_chain = draw(2) == 0;
+  const long skip_distance = long(length) - 1 + HV_MARK_DELAY;
+  const int spacing = hv_stage_spacing(&build);
   std::vector<int8_t> posterior = frame.chain_in;
-  std::vector<int8_t> next(count);
   std::vector<hv_check_record> records(static_cast<size_t>(length));
-  std::vector<hv_check_record> next_records(static_cast<size_t>(length));
+  frame.link_out.resize(size_t(build.stages));
+  frame.link_record_out.resize(size_t(build.stages));
+  frame.stage_processed.assign(size_t(build.stages), 0);
+  frame.stage_settled.assign(size_t(build.stages), 0);
   for (int n = 0; n < build.stages; n++) {
-    hv_stage_frame(&build, &profile, length, shorten, posterior.data(), n ? records.data() : nullptr, next.data(),
-                   next_records.data());
-    posterior.swap(next);
-    records.swap(next_records);
+    std::vector<int8_t> &next = frame.link_out[size_t(n)];
+    std::vector<hv_check_record> &next_records = frame.link_record_out[size_t(n)];
+    int settled = frame.settled_stage;
+    bool skip = profile.gate && settled >= 0 && long(n - settled) * spacing >= skip_distance;
+    if (skip) {
+      next = posterior;
+      next_records.assign(size_t(length), hv_check_record{});
+    } else {
+      next.resize(count);
+      next_records.resize(size_t(length));
+      int settles = hv_stage_frame_settle(&build, &profile, length, shorten, posterior.data(),
+                                          n ? records.data() : nullptr, next.data(), next_records.data());
+      frame.stage_processed[size_t(n)] = 1;
+      frame.stage_settled[size_t(n)] = uint8_t(settles);
+      if (settles && settled < 0) frame.settled_stage = n;
+    }
+    posterior = next;
+    records = next_records;
     if (tap_chain && n == tapped) {
       frame.stage_in = posterior;
       frame.stage_record_in = records;
     }
   }
-  frame.chain_out = posterior;
-  frame.chain_record_out = records;
 
   // Otherwise the single stage gets arbitrary posteriors and records
   if (!tap_chain) {
@@ -335,8 +359,9 @@ int tb_frame_make(int profile_index, int length, int shorten, int noiseless, int
 
   frame.stage_out.resize(count);
   frame.stage_record_out.resize(size_t(length));
-  hv_stage_frame(&build, &profile, length, shorten, frame.stage_in.data(), frame.stage_record_in.data(),
-                 frame.stage_out.data(), frame.stage_record_out.data());
+  frame.stage_settles = hv_stage_frame_settle(&build, &profile, length, shorten, frame.stage_in.data(),
+                                              frame.stage_record_in.data(), frame.stage_out.data(),
+                                              frame.stage_record_out.data()) != 0;
 
   frame.chain_hard.assign((count + 7) / 8, 0);
   frames.push_back(std::move(frame));
@@ -359,17 +384,26 @@ void tb_slot_junk(svBitVecVal *posterior, svBitVecVal *check) {
   for (int w = 0; w < (check_bits() + 31) / 32; w++) check[w] = uint32_t(next_random());
 }
 
-// Compares one slot leaving the stage (chain = 0) or the chain (chain = 1); returns the mismatches
-int tb_slot_check(int index, int slot, int chain, const svBitVecVal *posterior, const svBitVecVal *check) {
+// Compares one slot leaving the stage (link = 0) or chain stage link - 1 (link = 1 .. STAGES, the
+// last one the chain's output); returns the mismatches
+int tb_slot_check(int index, int slot, int link, const svBitVecVal *posterior, const svBitVecVal *check) {
   Frame &frame = frames[size_t(index)];
   const hv_profile &profile = profiles[size_t(frame.profile)];
   const int symbols = build.symbols;
   const int delta = delta_of(profile);
   const size_t base = size_t(slot) * symbols;
-  const int8_t *expected = chain ? &frame.chain_out[base] : &frame.stage_out[base];
-  const hv_check_record &record = chain ? frame.chain_record_out[size_t(slot)] : frame.stage_record_out[size_t(slot)];
-  const char *path = chain ? "chain" : "stage";
-  const bool quiet = !chain && frame.excused;
+  const bool chain = link == build.stages;
+  const int8_t *expected = link ? &frame.link_out[size_t(link - 1)][base] : &frame.stage_out[base];
+  const hv_check_record &record =
+      link ? frame.link_record_out[size_t(link - 1)][size_t(slot)] : frame.stage_record_out[size_t(slot)];
+  const bool quiet = !link && frame.excused;
+  char path[16];
+  if (link == 0)
+    std::snprintf(path, sizeof path, "stage");
+  else if (chain)
+    std::snprintf(path, sizeof path, "chain");
+  else
+    std::snprintf(path, sizeof path, "chain stage %d", link - 1);
   int errors = 0;
 
   auto report = [&](const char *what, int row, int position, int seen, int wanted) {
@@ -413,19 +447,23 @@ int tb_slot_check(int index, int slot, int chain, const svBitVecVal *posterior, 
 
   if (chain)
     frame.chain_checked++;
+  else if (link)
+    frame.links_checked++;
   else
     frame.stage_checked++;
   return errors;
 }
 
-// Closes a frame once its last slot has left the chain; returns the errors found
-int tb_frame_finish(int index) {
+// Closes a frame once its last slot has left the chain, after the inner chain stages were checked
+// or not; returns the errors found
+int tb_frame_finish(int index, int links) {
   Frame &frame = frames[size_t(index)];
   const hv_profile &profile = profiles[size_t(frame.profile)];
   int errors = 0;
-  if (frame.stage_checked != frame.length || frame.chain_checked != frame.length) {
-    std::printf("frame %d: %d stage and %d chain slots checked of %d\n", index, frame.stage_checked,
-                frame.chain_checked, frame.length);
+  int inner = links ? (build.stages - 1) * frame.length : 0;
+  if (frame.stage_checked != frame.length || frame.chain_checked != frame.length || frame.links_checked != inner) {
+    std::printf("frame %d: %d stage, %d chain and %d inner chain slots checked of %d, %d\n", index,
+                frame.stage_checked, frame.chain_checked, frame.links_checked, frame.length, inner);
     errors++;
   }
   if (frame.excused)
@@ -444,6 +482,36 @@ int tb_frame_finish(int index) {
 
 // Lets the stage's output of a frame differ from the model
 void tb_frame_excuse(int index) { frames[size_t(index)].excused = true; }
+
+// Whether the single stage settles the frame when it processes it, and whether a double flip lets
+// its verdict go unchecked
+int tb_frame_stage_settles(int index) { return frames[size_t(index)].stage_settles; }
+
+int tb_frame_excused(int index) { return frames[size_t(index)].excused; }
+
+// The single stage skips the frame: every slot leaves as it came, with a zero record
+void tb_frame_skip(int index) {
+  Frame &frame = frames[size_t(index)];
+  frame.stage_out = frame.stage_in;
+  frame.stage_record_out.assign(frame.stage_record_out.size(), hv_check_record{});
+  frame.stage_settles = false;
+}
+
+// Chain stage n: processed (1) or skipped (0), and settled by it
+int tb_frame_chain_processed(int index, int stage) { return frames[size_t(index)].stage_processed[size_t(stage)]; }
+
+int tb_frame_chain_settles(int index, int stage) { return frames[size_t(index)].stage_settled[size_t(stage)]; }
+
+// Whether the record leaving chain stage n is marked. The lowest settling stage s with a mark
+// channel marks the record in the place that holds it V advances after the frame's last slot
+// entered stage s, s + floor((N - 1 + V) / L), and it stays marked from there on.
+int tb_frame_chain_marked(int index, int stage) {
+  const Frame &frame = frames[size_t(index)];
+  int settled = frame.settled_stage;
+  if (settled < 0 || settled >= build.stages - 1) return 0;
+  long reach = (long(frame.length) - 1 + HV_MARK_DELAY) / hv_stage_spacing(&build);
+  return long(settled) + reach <= long(stage);
+}
 
 int tb_profile_columns(int index) { return profiles[size_t(index)].k; }
 

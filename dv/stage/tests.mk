@@ -10,6 +10,10 @@ STAGE_SIM_SEEDS := 3
 STAGE_ECC_RUNS := single:5 double:6 silent:7
 STAGE_LAYOUT_ECC_RUNS := single:8 double:9
 STAGE_SIM_ECC_RUNS := double:10
+# Stage gating: directed mark cases on the single stage, and settled frames skipped along the chain
+STAGE_GATE_SEED := 11
+STAGE_LAYOUT_GATE_SEED := 12
+STAGE_SIM_GATE_SEED := 13
 stage_mode = $(word 1,$(subst :, ,$(1)))
 stage_seed = $(word 2,$(subst :, ,$(1)))
 
@@ -19,11 +23,12 @@ STAGE_DPI := dv/stage/tb_stage_dpi.cpp $(STAGE_MODEL)
 STAGE_PROFILES := $(sort $(wildcard dv/tests/cases/profiles/*.hex dv/tests/cases/model/*.hex))
 STAGE_RUN_ARGS := +profiles=$(STAGE_DIR)/profiles.txt
 
-# The design's file list of each size with the checkers of the primitives and of the stage, the ECC
-# cover points, and the testbench
+# The design's file list of each size with the checkers of the primitives and of the stage, the
+# window's formal twin, the ECC cover points, and the testbench
 STAGE_CHECKERS := rtl/check/hv_cn_array_checker.sv rtl/check/hv_window_mem_checker.sv \
   rtl/check/hv_record_queue_checker.sv rtl/check/hv_stage_checker.sv rtl/check/hv_stage_ecc_checker.sv \
-  rtl/check/hv_stage_binds.sv
+  rtl/check/hv_stage_binds.sv rtl/check/hv_window_mem_formal_checker.sv \
+  rtl/check/hv_window_mem_formal_binds.sv
 STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKERS) dv/tb/tb_ecc_cover.sv \
   -f dv/stage/tb_stage.f
 
@@ -87,3 +92,12 @@ $(foreach run,$(STAGE_LAYOUT_ECC_RUNS), \
 $(foreach run,$(STAGE_SIM_ECC_RUNS), \
   $(eval $(call test_run,stage,sim-ecc-$(call stage_mode,$(run)),$(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so, \
     $(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) $(call stage_ecc_args,$(run)),tb_stage,$(call stage_seed,$(run))))))
+$(eval $(call verilator_test,stage,verilator-gate,$(stage.full.directory),tb_stage,$(STAGE_GATE_SEED), \
+  +seed=$(STAGE_GATE_SEED) +gate $(STAGE_RUN_ARGS)))
+run-stage-verilator-gate: $(STAGE_DIR)/profiles.txt
+$(eval $(call verilator_test,stage,verilator-layout-gate,$(stage.layout.directory),tb_stage,$(STAGE_LAYOUT_GATE_SEED), \
+  +seed=$(STAGE_LAYOUT_GATE_SEED) +gate $(STAGE_RUN_ARGS)))
+run-stage-verilator-layout-gate: $(STAGE_DIR)/profiles.txt
+$(eval $(call test_run,stage,sim-gate,$(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so, \
+  $(call sim_run,$(call STAGE_SOURCES,full) -sv_lib $(STAGE_DPI_LIBRARY) +seed=$(STAGE_SIM_GATE_SEED) +short \
+  +gate $(STAGE_RUN_ARGS),tb_stage,$(STAGE_SIM_GATE_SEED))))
