@@ -635,21 +635,17 @@ class tb_gate_tests extends tb_ecc_tests;
     tb_dec_job ungated_jobs[$];
     int stages;
     foreach (env.regular[n]) begin
-      if (image_columns(
-              env.regular[n]
-          ) == 18 && (image < 0 || env.image_memory(
-              env.regular[n]
-          ) > env.image_memory(
-              image
-          )))
+      if (image_columns(env.regular[n]) != 18) continue;
+      if (image < 0 || env.image_memory(env.regular[n]) > env.image_memory(image))
         image = env.regular[n];
     end
     ebn0 = 3.26;
     if (image < 0) begin
       ebn0  = 3.0;
       image = env.regular[0];
-      foreach (env.regular[n])
-      if (env.image_memory(env.regular[n]) > env.image_memory(image)) image = env.regular[n];
+      foreach (env.regular[n]) begin
+        if (env.image_memory(env.regular[n]) > env.image_memory(image)) image = env.regular[n];
+      end
     end
     foreach (entries[p]) entries[p] = -1;
     entries[0] = tb_image_regate(image, 1);
