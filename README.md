@@ -143,10 +143,10 @@ slow corner and 3.125 ns.
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
-| formal proofs | 28 of 28 pass (25 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths: every single flip corrected, every double flip detected and never miscorrected | `make formal` |
+| formal proofs | 41 of 41 pass (38 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
-| mutants, 56 one-line faults | 55 killed, 1 waived as equivalent, none surviving | `make mutants` |
+| mutants, 68 one-line faults | 67 killed, 1 waived as equivalent, none surviving (the twelve stage gating rows were run on their own: all killed) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.63% of lines (805 of 808) and 99.63% of branches (534 of 536) from the unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 96 of 96 cover points hit in the top-level runs | `make coverage` |
 | lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | before window memory ECC: lint 442 s, elab 4 s and test 644 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
 | CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | with window memory ECC, in a run whose memory-heavy builds were held to one at a time on a machine shared with other builds: elab 13 s, formal 292 s (28 proofs) and mutants 422 s (56 rows) passed; lint, test and coverage were stopped before they ended and are not timed. Before window memory ECC: 660 s: lint 442 s, test 644 s, formal 279 s, mutants 276 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
