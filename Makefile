@@ -110,7 +110,7 @@ verilator_binary = $(VERILATOR) --cc --exe --main $(VERILATOR_FLAGS) -j $(JOBS) 
 hier_main = dv/coverage/hier_main.cpp -CFLAGS -DHV_MODEL=V$(1)
 # Verilator 5.052 links the library of a parameterized hierarchical block into the top model only
 # when it is given a hierarchical parameters file, and otherwise verilates the block into the top
-# model a second time (upstream issue 7009). Our blocks have no type parameters, so the file is
+# model a second time, a defect of that version. Our blocks have no type parameters, so the file is
 # empty.
 VERILATOR_HIER_FLAGS := --hierarchical --hierarchical-params-file /dev/null
 # $(call verilator_run,DIRECTORY,TOP,SEED[,COVERAGE_FILE])

@@ -260,9 +260,8 @@ Known issues, none of which corrupts data or hangs the block (details in
 - A skipped stage zeroes its rotators' inputs rather than holding their last
   value, which costs one toggle at the frame boundary.
 - The top-level and stage test models pass Verilator an empty hierarchical
-  parameters file, a workaround for a Verilator defect (upstream issue 7009)
-  that otherwise builds the parameterized stage into the top model a second
-  time. It should go once Verilator links such blocks by itself.
+  parameters file, a workaround for a defect of Verilator 5.052 that otherwise
+  builds the parameterized stage into the top model a second time. It should go once Verilator links such blocks by itself.
 
 Not run:
 
