@@ -279,10 +279,17 @@ zero.
 Stage gating
 ------------
 
-At the working point most frames are codewords after a few stages. With GATE
-set in its profile a frame that one stage finds settled is skipped by the
-stages that have not started it yet, and those stages then hold their datapath
-registers instead of repeating work that cannot change the result.
+Many frames are codewords well before the last stage. With GATE set in its
+profile a frame that one stage finds settled is skipped by the stages that
+have not started it yet, and those stages then hold their datapath registers
+instead of repeating work that cannot change the result. How much that saves
+depends on the frame length and the channel. A frame of 256 slots must settle
+by stage 7 to be skipped at all, and for the 5/6 profile at its FER 1e-2 point
+(3.26 dB) frames settle mostly in stages 6 to 10: the model measured 11.69
+stages run per frame there and 9.86 at 3.50 dB (``make gating-figures``), and
+the full-size switching run counted 0.85% fewer toggled datapath register bits
+at 3.26 dB (``make test-tb_gate_switching``). Short frames save far more, up
+to eleven stages for a frame of 32 slots settled in stage 0.
 
 Settling
 ~~~~~~~~

@@ -725,6 +725,11 @@ N        first skipping stage        stages skipped, settled in 0 / in 1
 871+     never                       0 / 0
 =======  ==========================  ====================================
 
+How many stages a frame settles in depends on the channel. For the 5/6
+profile with N = 256 the reference model measured 11.69 stages run per frame
+at its FER 1e-2 point (3.26 dB, 2.56% of the stage-slots skipped) and 9.86 at
+3.50 dB (17.80% skipped), with the same FER as ungated.
+
 Results
 ~~~~~~~
 
