@@ -352,8 +352,17 @@ skipped count, which reaches the syndrome unit with the frame. A stage that
 started a frame before its mark arrived finishes it, so the rule in the
 specification is exact in advances and does not depend on stalls.
 
+At full size ``make synth-hv_stage`` gives 747,002 cells and 128,171 um2 per
+stage, against 728,569 cells and 125,801 um2 before gating. The settle
+detector, the mark compares and the hold enables thus cost 2,370 um2 (1.9%),
+and the stage meets 3.125 ns with 161 ps to spare, on the advance's fan-out
+into the window banks as before. The mark channels add 77 flops to the top,
+which ``make synth`` times with more than 2.4 ns to spare.
+
 The syndrome unit gives every symbol of a frame with a nonzero skipped count
-the largest reliability, so its soft values are +7 or -7. The egress puts
+the largest reliability, so its soft values are +7 or -7. It raises them one
+step after entry, because the record select on entry already drives the shift
+of every symbol. The egress puts
 12 minus the skipped count into status bits 47:44 and passes the count to the
 STAGES_SKIPPED counter.
 
