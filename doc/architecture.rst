@@ -356,7 +356,8 @@ At full size ``make synth-hv_stage`` gives 747,002 cells and 128,171 um2 per
 stage, against 728,569 cells and 125,801 um2 before gating. The settle
 detector, the mark compares and the hold enables thus cost 2,370 um2 (1.9%),
 and the stage meets 3.125 ns with 161 ps to spare, on the advance's fan-out
-into the window banks as before. The mark channels add 77 flops to the top,
+into the window banks as before. The mark channels add 78 flops to the top
+(eleven channels of 7 bits and an advance copy),
 which ``make synth`` times with more than 2.4 ns to spare.
 
 The syndrome unit gives every symbol of a frame with a nonzero skipped count
