@@ -136,10 +136,11 @@ slow corner and 3.125 ns.
 | stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
 | stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
 | stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 291,145,844 gated against 293,646,342 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,828,278 against 103,048,767 (-9%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "stage switching" lines of the log) |
-| `hv_egress` at full size, with the soft output | 56,133 cells, 8,236 um2, slack +463 ps | `make synth-hv_egress` |
-| `hv_syndrome` at full size | 75,756 cells, 10,398 um2, slack +1,055 ps | `make synth-hv_syndrome` |
+| `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
+| `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
-| `hv_regs` at full size, with the ECC registers | 64,765 cells, slack +970 ps | `make synth-hv_regs` |
+| `hv_regs` at full size, with the ECC registers and STAGES_SKIPPED | 65,002 cells, 10,635 um2, slack +972 ps | `make synth-hv_regs` |
+| `hv_frame_sched` at full size, with the frame numbers | 13,233 cells, 1,934 um2, slack +1,001 ps | `make synth-hv_frame_sched` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
@@ -148,10 +149,9 @@ slow corner and 3.125 ns.
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
 | mutants, 68 one-line faults | 67 killed, 1 waived as equivalent, none surviving (the twelve stage gating rows were run on their own: all killed) | `make mutants` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.63% of lines (805 of 808) and 99.63% of branches (534 of 536) from the unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 96 of 96 cover points hit in the top-level runs | `make coverage` |
-| lint, elab and test on eight cores, clean clone, inside the CI run below (aim: 10 minutes) | before window memory ECC: lint 442 s, elab 4 s and test 644 s side by side with formal and mutants, 46 tests passed | `bash .ci/run` |
-| CI on eight cores, clean clone, empty HOME (aim: 30 minutes) | with window memory ECC, in a run whose memory-heavy builds were held to one at a time on a machine shared with other builds: elab 13 s, formal 292 s (28 proofs) and mutants 422 s (56 rows) passed; lint, test and coverage were stopped before they ended and are not timed. Before window memory ECC: 660 s: lint 442 s, test 644 s, formal 279 s, mutants 276 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
-| CI on two cores, clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | not run with window memory ECC. Before it: 2,669 s: lint 665 s, test 2,492 s, formal 320 s, mutants 449 s and coverage 1 s, side by side, 46 tests passed; coverage failed on five stale exclusions, which were moved to their new lines and then passed on the same data | `taskset -c 0,1 bash .ci/run` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.53% of lines (1,058 of 1,063) and 99.55% of branches (661 of 664) from the unit tests and the top-level runs of the layout and options-off builds, 12 exclusions; 151 of 151 cover points hit in the top-level runs | `make coverage` |
+| CI on six cores (`taskset -c 2-7`), clean clone, empty HOME, beside the two-core run (aim: 30 minutes on eight) | 1,835 s: lint 1,119 s, elab 15 s, test 1,820 s (64 tests), formal 1,194 s (41 proofs), mutants 963 s (68 rows) and coverage 1 s, side by side, every piece passed. No run on all eight cores was made with stage gating | `bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | TWOCORE | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
@@ -209,10 +209,10 @@ register, back-end and scheduler tests, the cover points and twelve mutants
 came with it.
 
 The results table was filled from the targets it names, run on the RTL with
-window memory ECC, except the full-size synthesis of `hv_shift_net`,
-`hv_egress`, `hv_syndrome` and `hv_encoder` and the layouts of `hv_encoder`,
-`hv_frame_sched` and `hv_cn_array`, which are from earlier RTL with the same
-logic or, for the egress and the syndrome unit, without the two status flags.
+stage gating, except the full-size synthesis of `hv_shift_net` and
+`hv_encoder`, the layouts of `hv_llr_ingress`, `hv_encoder` and `hv_cn_array`,
+the fixed-point model against BP and the line of other units, which are from
+earlier RTL with the same logic in those units.
 The register file's register-file macros stand in columns at the core's sides,
 as the ingress's do, because its layout with the SHIFT fields had touching nets
 where the placer left them.
@@ -266,8 +266,10 @@ Known issues, none of which corrupts data or hangs the block (details in
 
 Not run:
 
-- CI on two cores with window memory ECC, and a complete timed CI run on eight
-  cores (see the results table).
+- CI on all eight cores with stage gating. The timed runs used six cores and
+  two cores side by side (see the results table).
+- The switching figure is measured on 16 frames per half and is not compared
+  against a target or checked for a drop by the test.
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
