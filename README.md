@@ -151,7 +151,7 @@ slow corner and 3.125 ns.
 | mutants, 68 one-line faults | 67 killed, 1 waived as equivalent, none surviving (the twelve stage gating rows were run on their own: all killed) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.53% of lines (1,058 of 1,063) and 99.55% of branches (661 of 664) from the unit tests and the top-level runs of the layout and options-off builds, 12 exclusions; 151 of 151 cover points hit in the top-level runs | `make coverage` |
 | CI on six cores (`taskset -c 2-7`), clean clone, empty HOME, beside the two-core run (aim: 30 minutes on eight) | 1,835 s: lint 1,119 s, elab 15 s, test 1,820 s (64 tests), formal 1,194 s (41 proofs), mutants 963 s (68 rows) and coverage 1 s, side by side, every piece passed. No run on all eight cores was made with stage gating | `bash .ci/run` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | TWOCORE | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 4,472 s (74.5 minutes): lint 1,027 s, elab 27 s, test 4,393 s (64 tests), formal 751 s (41 proofs), mutants 819 s (68 rows) and coverage 1 s, side by side, every piece passed | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
