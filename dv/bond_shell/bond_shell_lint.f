@@ -1,0 +1,2 @@
+-f dv/bond_shell/bond_shell_rtl.f
+dv/bond_shell/bond_shell_lint_top.sv

@@ -1,0 +1,7 @@
+rtl/hv_pkg.sv
+rtl/hv_bond_pkg.sv
+rtl/hv_apb_if.sv
+rtl/hv_bond_event_if.sv
+rtl/hv_bond_apb.sv
+rtl/hv_bond_regs.sv
+rtl/hv_bond_lockstep.sv
