@@ -46,6 +46,20 @@ endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))))
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
 
+# The bonded block's shell units alone at full size. Their list holds the package of the single
+# instance and the bonded block's package, interfaces and units.
+BOND_SYN_UNITS := hv_bond_apb hv_bond_regs
+BOND_SYN_FILES := rtl/hv_pkg.sv rtl/hv_bond_pkg.sv rtl/hv_apb_if.sv rtl/hv_bond_event_if.sv \
+  $(BOND_SYN_UNITS:%=rtl/%.sv)
+bond.list := $(SYN_BUILD)/bond/sources.f
+
+$(bond.list): $(BOND_SYN_FILES)
+	@mkdir -p $(@D)
+	@printf '%s\n' $^ > $@
+
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(call syn_build,bond,$(unit),,synth-$(unit))))
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(SYN_BUILD)/bond/$(unit)/$(unit).v: $(bond.list)))
+
 # One window bank through the RAM wrapper at each part width, once as flops and once as the
 # register-file macros that the wrapper tiles past its flop limit. The macro builds read a copy of
 # the primitives' package whose flop limit is zero. The depth is WINDOW_WORDS at full size.
