@@ -1,6 +1,6 @@
 # Formal proofs of the primitives, the SECDED code, the register file, the egress, the descriptor
-# queues, the stage's record queue and window, and the decoder front end, and the checks of their SVA
-# twins
+# queues, the stage's record queue and window, the decoder front end and the bonded block's lane
+# framer, and the checks of their SVA twins
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
@@ -14,9 +14,11 @@ FORMAL_SCHED := sched_order sched_slots sched_advance
 FORMAL_SECDED := secded_16 secded_32 secded_48 secded_57 secded_37
 # The window's skipped and empty slots, two parts of the layout build's banks per proof
 FORMAL_WINDOW := $(addprefix window_skip_,0 1 2 3 4 5 6 7 8 9 10 11) window_skip_data
+# The bonded block's lane framer, and the cover run that shows its pairs complete
+FORMAL_BOND_FRAMER := bond_framer bond_framer_cover
 FORMAL_PROOFS := $(FORMAL_FIFO) skid_buf regs_bank_lock $(FORMAL_EGRESS) enc_desc_queue \
   $(FORMAL_RECORD_QUEUE) ingress_buffer $(FORMAL_SCHED) desc_queue_stamps $(FORMAL_SECDED) \
-  $(FORMAL_WINDOW)
+  $(FORMAL_WINDOW) $(FORMAL_BOND_FRAMER)
 $(foreach proof,$(FORMAL_FIFO),$(eval $(proof).sby := dv/formal/hv_fifo.sby))
 $(foreach proof,$(FORMAL_EGRESS),$(eval $(proof).sby := dv/formal/hv_egress.sby))
 skid_buf.sby := dv/formal/hv_skid_buf.sby
@@ -28,6 +30,7 @@ $(foreach proof,$(FORMAL_SCHED),$(eval $(proof).sby := dv/formal/hv_frame_sched.
 desc_queue_stamps.sby := dv/formal/hv_desc_queue.sby
 $(foreach proof,$(FORMAL_SECDED),$(eval $(proof).sby := dv/formal/hv_secded.sby))
 $(foreach proof,$(FORMAL_WINDOW),$(eval $(proof).sby := dv/formal/hv_window_mem.sby))
+$(foreach proof,$(FORMAL_BOND_FRAMER),$(eval $(proof).sby := dv/formal/hv_bond_framer.sby))
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_PROOFS)) \
   $(addprefix formal-result-,$(FORMAL_PROOFS))
