@@ -68,7 +68,7 @@ module hv_bond_framer
     length_pop = 1'b0;
     pair_flags = '0;
 
-    unique case (phase_q)
+    case (phase_q)
       PHASE_START: begin
         if (length_valid && !length_in_range) begin
           if (out_ready && flags.room) begin
@@ -137,7 +137,7 @@ module hv_bond_framer
   end
 
   // Flags of the pair, with its last slot
-  assign flags.push  = emit && emit_last;
+  assign flags.push  = emit_last;
   assign flags.flags = pair_flags;
 
   // Slot register
@@ -147,7 +147,7 @@ module hv_bond_framer
       out_last_q  <= 1'b0;
     end else if (out_ready) begin
       out_valid_q <= emit;
-      out_last_q  <= emit && emit_last;
+      out_last_q  <= emit_last;
     end
   end
 
