@@ -1,0 +1,10 @@
+rtl/hv_pkg.sv
+rtl/hv_bond_pkg.sv
+rtl/hv_stream_if.sv
+rtl/hv_bond_length_if.sv
+rtl/hv_bond_flag_if.sv
+rtl/hv_bond_event_if.sv
+rtl/hv_bond_framer.sv
+rtl/hv_bond_llr_lane.sv
+rtl/hv_bond_join.sv
+rtl/hv_bond_status.sv
