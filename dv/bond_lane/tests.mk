@@ -32,13 +32,13 @@ BOND_LANE_FORMAT := rtl/hv_bond_framer.sv rtl/hv_bond_llr_lane.sv rtl/hv_bond_jo
 lint-bond_lane:
 	$(VERIBLE_FORMAT) --verify --inplace $(BOND_LANE_FORMAT)
 	for define in "" +define+HV_LAYOUT; do \
-	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module bond_lane_lint_top $(LINT_WAIVERS) \
-	    dv/bond_lane/bond_lane_lint.vlt $(MACRO_MODELS) -f dv/bond_lane/bond_lane_lint.f \
+	  $(VERILATOR) --lint-only -Wall --quiet $$define --top-module bond_lane_top $(LINT_WAIVERS) \
+	    dv/bond_lane/bond_lane.vlt $(MACRO_MODELS) -f dv/bond_lane/bond_lane.f \
 	    -f $(CHECK_LIST) $(BOND_LANE_CHECKERS); \
-	  $(SLANG) $(SLANG_FLAGS) $$define --top bond_lane_lint_top $(MACRO_MODELS) \
-	    -f dv/bond_lane/bond_lane_lint.f -f $(CHECK_LIST) $(BOND_LANE_CHECKERS); \
+	  $(SLANG) $(SLANG_FLAGS) $$define --top bond_lane_top $(MACRO_MODELS) \
+	    -f dv/bond_lane/bond_lane.f -f $(CHECK_LIST) $(BOND_LANE_CHECKERS); \
 	done
 
 elab-bond_lane:
-	$(call elab_check,bond_lane_lint_top,dv/bond_lane/bond_lane_lint.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab)
-	$(call elab_check,bond_lane_lint_top,dv/bond_lane/bond_lane_lint_layout.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab-layout)
+	$(call elab_check,bond_lane_top,dv/bond_lane/bond_lane.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab)
+	$(call elab_check,bond_lane_top,dv/bond_lane/bond_lane_layout.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab-layout)

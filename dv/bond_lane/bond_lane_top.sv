@@ -1,5 +1,6 @@
-// Flat-port wrapper around the two LLR lanes, the join and the status merge, wired as in the top
-module bond_lane_lint_top
+// Flat-port wrapper of the two LLR lanes, the join and the status merge, wired as in the top, for
+// lint, design rules and synthesis of the four units alone
+module bond_lane_top
   import hv_pkg::*;
   import hv_bond_pkg::*;
 (

@@ -1,3 +1,3 @@
 -f rtl/prim/hv_prim.f
 -f dv/bond_lane/bond_lane_rtl.f
-dv/bond_lane/bond_lane_lint_top.sv
+dv/bond_lane/bond_lane_top.sv

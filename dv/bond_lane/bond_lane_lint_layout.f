@@ -1,2 +1,0 @@
-+define+HV_LAYOUT
--f dv/bond_lane/bond_lane_lint.f
