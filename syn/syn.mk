@@ -30,10 +30,10 @@ SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*
 check-flow-home:
 	@test -d "$(ASAP7)" || { echo "FLOW_HOME does not hold the asap7 platform"; exit 1; }
 
-# $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES)
+# $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES[,LIST]); LIST replaces the size's file list
 define syn_build
 $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYN_DEPENDS) | check-flow-home
-	$$(call synth_run,$(2),$($(1).list),$$(@D),$(3),$(5))
+	$$(call synth_run,$(2),$(or $(6),$($(1).list)),$$(@D),$(3),$(5))
 
 ifneq ($(4),)
 .PHONY: $(4)
@@ -45,6 +45,23 @@ endef
 
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))))
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
+
+# The bonded block's two LLR lanes, join and status merge at full size, each kept whole, through the
+# flat-port wrapper of their unit test. A unit alone would take its stream interfaces at their
+# default width of 8 bits.
+BOND_LANE_SYN_TOP := bond_lane_top
+BOND_LANE_SYN_LIST := dv/bond_lane/bond_lane.f
+BOND_LANE_SYN_KEPT := hv_bond_llr_lane hv_bond_join hv_bond_status
+BOND_LANE_SYN_DIR := $(SYN_BUILD)/full/$(BOND_LANE_SYN_TOP)
+$(eval $(call syn_build,full,$(BOND_LANE_SYN_TOP),$(BOND_LANE_SYN_KEPT),,,$(BOND_LANE_SYN_LIST)))
+$(BOND_LANE_SYN_DIR)/$(BOND_LANE_SYN_TOP).v: $(BOND_LANE_SYN_LIST) dv/bond_lane/bond_lane_rtl.f \
+  dv/bond_lane/bond_lane_top.sv
+
+.PHONY: synth-bond_lane
+synth-bond_lane: $(BOND_LANE_SYN_DIR)/$(BOND_LANE_SYN_TOP).v
+	@echo "two LLR lanes, join and status merge at the full size:"
+	@$(call synth_summary,$(BOND_LANE_SYN_DIR))
+	$(call synth_units,$(BOND_LANE_SYN_DIR))
 
 # One window bank through the RAM wrapper at each part width, once as flops and once as the
 # register-file macros that the wrapper tiles past its flop limit. The macro builds read a copy of
