@@ -1,9 +1,9 @@
-// Framer of one LLR lane: delivers exactly N slots per pair, the last with tlast.
-// A pair starts when its N is at the head of the length FIFO, and its first slot leaves in the same
-// cycle, so pairs follow each other without a bubble. Lane slots pass until the lane's tlast or slot
-// N - 1, zero slots pad an early packet, and after a missing tlast, or for an N out of range after
-// its single zero slot, the lane is dropped through its next tlast. The pair's flags are pushed with
-// its last slot, which waits for room in the flag FIFO.
+// Framer of one LLR lane, which delivers exactly N slots per pair with tlast on the last.
+// A pair starts when its N heads the length FIFO, and its first slot leaves in the same cycle, so
+// pairs follow each other without a bubble. Lane slots pass until the lane's tlast or slot N - 1
+// and zero slots pad an early packet, while after a missing tlast, or after the single zero slot of
+// an N out of range, the lane is dropped through its next tlast. The pair's flags go out with its
+// last slot, which waits for room in the flag FIFO.
 module hv_bond_framer
   import hv_pkg::*;
   import hv_bond_pkg::*;

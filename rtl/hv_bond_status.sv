@@ -92,8 +92,8 @@ module hv_bond_status
 
     always_comb begin
       merged_status = lane_tuser[lane];
-      merged_status[STATUS_TLAST_EARLY_BIT] = merged_status[STATUS_TLAST_EARLY_BIT] || merged.early;
-      merged_status[STATUS_TLAST_MISSING_BIT] = merged_status[STATUS_TLAST_MISSING_BIT] || merged.missing;
+      merged_status[STATUS_TLAST_EARLY_BIT] |= merged.early;
+      merged_status[STATUS_TLAST_MISSING_BIT] |= merged.missing;
     end
 
     assign dec_out_tuser[lane*DEC_USER_W+:DEC_USER_W] = merged_status;

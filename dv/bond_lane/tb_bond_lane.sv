@@ -765,9 +765,8 @@ module tb_bond_lane;
     random_phase(random_pairs, 1'b1);
     random_phase(random_pairs, 1'b0);
 
-    $display(
-        "%0d flags written, %0d error frames, %0d of them before their flags, %0d with flags dropped",
-        written_flags, error_frames, owed_frames, error_flags_dropped);
+    $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
+             written_flags, error_frames, owed_frames, error_flags_dropped);
     if (flag_full_seen != 3) fail("a flag FIFO never filled");
     if (owed_frames == 0) fail("no error frame came before its pair's flags");
     if (error_flags_dropped == 0) fail("no error frame dropped framing flags");
