@@ -1,0 +1,2 @@
++define+HV_LAYOUT
+-f rtl/hv_fec_bond.f
