@@ -33,6 +33,18 @@ options_off.params := ENCODER_EN=0 STATS_EN=0 SHORTENING_EN=0 SOFT_EN=0 ECC_EN=0
 SHIPPED_BUILDS := full layout options_off
 $(foreach build,$(SHIPPED_BUILDS),$(eval $(build).checks := $(TOP_CHECK_LIST)))
 
+# The bonded block, two instances behind the shell
+BOND_CHECK_LIST := rtl/check/hv_check_bond.f
+bond.files := rtl/hv_fec_bond.f
+bond.top := hv_fec_bond
+bond_layout.files := rtl/hv_fec_bond_layout.f
+bond_layout.top := hv_fec_bond
+bond_options_off.files := rtl/hv_fec_bond.f
+bond_options_off.top := hv_fec_bond
+bond_options_off.params := $(options_off.params)
+BOND_BUILDS := bond bond_layout bond_options_off
+$(foreach build,$(BOND_BUILDS),$(eval $(build).checks := $(BOND_CHECK_LIST)))
+
 # Each primitive on its own, at sizes that reach every storage form
 prim_fifo.top := hv_fifo
 prim_fifo_deep.top := hv_fifo
@@ -49,9 +61,9 @@ PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window 
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 
-BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
+BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(PRIM_BUILDS)
 
-ALL_BUILDS := $(SHIPPED_BUILDS) $(PRIM_BUILDS)
+ALL_BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(PRIM_BUILDS)
 
 define build_settings
 lint-verilator-$(1) lint-slang-$(1) elab-$(1): TOP := $($(1).top)
@@ -70,10 +82,11 @@ SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 lint: lint-format $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 .PHONY: $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS))
-# A lint of a shipped build takes several gigabytes, so at most HEAVY_SLOTS of them run at once
+# A lint of a shipped or bonded build takes several gigabytes, so at most HEAVY_SLOTS of them run
+# at once
 HEAVY := dv/heavy.sh
 $(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
-	$(if $(filter $*,$(SHIPPED_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
+	$(if $(filter $*,$(SHIPPED_BUILDS) $(BOND_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
 	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 $(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
