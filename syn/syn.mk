@@ -113,6 +113,39 @@ synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
 	@echo "hv_stage, each of 12:"
 	@$(call synth_summary,$(SYN_BUILD)/full/hv_stage)
 
+# The bonded block at full size: the fork and the coded-output FIFO alone, and the shell around two
+# instances that are black boxes here. The instances' own figures are those of make synth. A top's
+# interface ports would take the interface's default widths, so the FIFO is synthesized inside a
+# wrapper with flat ports.
+bond.list := rtl/hv_fec_bond.f
+bond_alone.list := syn/hv_bond_alone.f
+BOND_SYN_TOP := hv_fec_bond
+BOND_SYN_KEPT := hv_bond_apb hv_bond_regs hv_bond_lockstep hv_bond_llr_lane hv_bond_join \
+  hv_bond_status hv_bond_fork hv_bond_enc_out
+hv_bond_fork.alone := hv_bond_fork
+hv_bond_enc_out.alone := hv_bond_enc_out_alone
+BOND_SYN_UNITS := hv_bond_fork hv_bond_enc_out
+
+$(eval $(call syn_build,bond,$(BOND_SYN_TOP),$(BOND_SYN_KEPT),,$(SYN_TOP)))
+
+# $(call bond_unit_build,UNIT)
+define bond_unit_build
+$(call syn_build,bond_alone,$($(1).alone),,,)
+$(SYN_BUILD)/bond_alone/$($(1).alone)/$($(1).alone).v: $(bond_alone.list) syn/hv_bond_enc_out_alone.sv
+
+.PHONY: synth-$(1)
+synth-$(1): $(SYN_BUILD)/bond_alone/$($(1).alone)/$($(1).alone).v
+	@echo "$(1) at the full size:"
+	@$$(call synth_summary,$(SYN_BUILD)/bond_alone/$($(1).alone))
+endef
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(call bond_unit_build,$(unit))))
+
+.PHONY: synth-bond
+synth-bond: $(SYN_BUILD)/bond/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
+	@echo "$(BOND_SYN_TOP) at the full size, instances apart:"
+	@$(call synth_summary,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
+	$(call synth_units,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
+
 # The stage and the top at full size without the ECC option, for the cost of the option
 NO_ECC_BUILD := $(SYN_BUILD)/full_no_ecc
 
