@@ -187,12 +187,15 @@ error never costs the other lane a frame, and every later pair is exact on
 both lanes.
 
 A lane that runs ahead of the other, or a gap on one lane alone, fills the
-deskew FIFO of the lane ahead. With both instances ready and each lane
-continuous, a lane is never held back while it is at most 64 slots ahead of
-the other, counting slots accepted on ``llr0`` and ``llr1``. A lane 65 or more
-slots ahead sees tready low until it is 64 ahead again. The deskew FIFO holds
-66 slots, the 64 of skew and two that cover the slot in flight and the
-registered room.
+deskew FIFO of the lane ahead. With both instances ready, a lane is never held
+back while it is at most 64 slots ahead of the other, counting slots accepted
+on ``llr0`` and ``llr1``. Its tready is low only while its deskew FIFO is full.
+With the other lane delivering a slot in every cycle, that happens when it is
+65 slots ahead, and only until it is 64 ahead again. While the other lane has
+no slot in the shell, the lane ahead takes up to 67 slots before its tready
+falls, 66 in the deskew FIFO and one in the framer's output register. The
+deskew FIFO holds 66 slots, the 64 of skew and two that cover the slot in
+flight and the registered room.
 
 Each lane's framing flags wait in a flag FIFO of 64 pairs. They are written
 into that lane's half of ``dec_out_tuser`` (TLAST_EARLY is bit 18, TLAST_MISSING
@@ -200,7 +203,9 @@ bit 19) on the pair's last beat, unless the lane's frame is the error frame of
 an invalid descriptor (DESC_INVALID, bit 17, set). In that beat they also set
 the lane's interrupt sources in SHELL_IRQ_STATUS and, with the statistics
 option, add one to the lane's counters. A flag that is dropped with an error
-frame is neither counted nor raised. The instances see no framing error, so
+frame is neither counted nor raised. The error frame of an invalid descriptor
+can leave on ``dec_out`` before a lane has delivered that pair's slots, and the
+pair's flags are then discarded when they arrive. The instances see no framing error, so
 their own TLAST_EARLY, TLAST_MISSING, DEC_EARLY and DEC_MISSING stay zero. A
 framer waits at the end of a pair while its flag FIFO holds 64 pairs, which
 only a long run of short or error frames in flight reaches.
