@@ -79,7 +79,12 @@ all: lint elab test
 # Lint
 SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 
-lint: lint-format $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# Verilator flattens both decoders of a bonded build, 24 stages, which at full size takes about 18 GB
+# and 20 minutes, so of the bonded builds only the layout build is linted by Verilator. slang and the
+# design rules read all three.
+VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(PRIM_BUILDS)
+
+lint: lint-format $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 .PHONY: $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS))
 # A lint of a shipped or bonded build takes several gigabytes, so at most HEAVY_SLOTS of them run

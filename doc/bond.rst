@@ -130,9 +130,11 @@ Only an unrecoverable fault in one lane breaks lockstep: an ECC_FATAL, an upset
 in control state that ECC does not cover, or a testbench force on one
 instance's input. Such a fault need not cause a difference. ECC corrections,
 uncorrectable data words, stage gating and soft output change data and flags
-only, so they never cause one. After a fault the shell follows lane 0's
-handshakes alone, and the outputs are undefined until reset, as after
-ECC_FATAL. APB keeps working.
+only, so they never cause one. After a fault the forks and the join follow lane 0's
+handshakes alone, the coded-output FIFOs still wait for room in both, and the
+outputs are undefined until reset, as after ECC_FATAL. APB keeps working for
+the broadcast window, lane 0's window and the shell registers. A lane 1 window
+access completes with lane 0, so its read data may be lost.
 
 Descriptor and information streams
 ----------------------------------
@@ -223,7 +225,9 @@ mappers take slots at the same average rate and only the timing of their
 stalls differs. With the encoders running back to back, one mapper can hold its
 tready low for up to 64 cycles while the other mapper's tvalid stays high in
 every cycle. A stall of 65 cycles or more fills that FIFO, stops both encoders
-and reaches the other mapper. Each FIFO holds 66 slots for the same reasons as
+and reaches the other mapper. The 64 cycles hold from FIFOs that are being
+drained as fast as they fill. A stall leaves its lane's FIFO holding the slots
+it took, and the slack comes back only as the encoders pause. Each FIFO holds 66 slots for the same reasons as
 the deskew FIFO.
 
 Address windows

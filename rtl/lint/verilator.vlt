@@ -9,3 +9,10 @@ lint_off -rule UNUSEDPARAM -file "*/hv_pkg.sv" -match "*ENCODER_LATENCY*"
 
 // The decoder advance is kept in the top level as an observation point for the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/hv_fec_top.sv" -match "*advance*"
+
+// The shell registers index their counters from the first one, and the shell latency is read by
+// the testbenches
+lint_off -rule UNUSEDPARAM -file "*/hv_bond_pkg.sv" -match "*SHELL_LANE0_MISSING*"
+lint_off -rule UNUSEDPARAM -file "*/hv_bond_pkg.sv" -match "*SHELL_LANE1_EARLY*"
+lint_off -rule UNUSEDPARAM -file "*/hv_bond_pkg.sv" -match "*SHELL_LANE1_MISSING*"
+lint_off -rule UNUSEDPARAM -file "*/hv_bond_pkg.sv" -match "*SHELL_LLR_LATENCY*"

@@ -113,10 +113,12 @@ and of every conditional operator as branches.
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
 run at once (`HEAVY_SLOTS`). A bonded build flattens both instances, 24 stages,
-and costs twice as much. On eight shared cores `make lint-verilator-bond_layout`
-took 544 s with a peak of 7.8 GB, against 312 s and 3.9 GB for
+and costs twice as much: `make lint-verilator-bond_layout` took 544 s with a
+peak of 7.8 GB on eight shared cores, against 312 s and 3.9 GB for
 `make lint-verilator-layout`, and `make lint-verilator-bond` had reached 17.0 GB
-after five minutes when it was stopped for want of memory. `JOBS` sets the number of parallel jobs and
+after five minutes when it was stopped for want of memory. `make lint`
+therefore runs Verilator on the layout bonded build only, and slang and the
+design rules on all three bonded builds. `JOBS` sets the number of parallel jobs and
 defaults to the number of cores.
 
 ## Results
