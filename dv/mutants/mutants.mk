@@ -1,7 +1,7 @@
 # One-line RTL faults from dv/mutants/mutants.tsv, run against the test named in each row
 
 # Units whose own tests pass; their rows run in CI
-MUTANT_UNITS := stage arith regs sched back enc
+MUTANT_UNITS := stage arith regs sched back enc bond_shell bond_lane bond_top
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_ROWS := $(shell dv/mutants/run.sh --rows $(MUTANT_TABLE) $(MUTANT_UNITS))

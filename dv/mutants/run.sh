@@ -13,7 +13,7 @@ time_limit=${MUTANT_TIME_LIMIT:-1800}
 # One row: prints "mN unit file:line: verdict"
 run_row() {
   local row=$1 unit=$2 test=$3 file=$4 line=$5 old=$6 new=$7 waiver=$8
-  local copy="$work/m$row" found status
+  local copy="$work/m$row" found status lint
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -co --exclude-standard | grep -v '^build/' | rsync -a --files-from=- . "$copy"
@@ -31,7 +31,12 @@ run_row() {
   NEW="$new" AT="$found" perl -i -pe \
     'if ($. == $ENV{AT}) { my ($indent) = /^(\s*)/; $_ = $indent . $ENV{NEW} . "\n"; }' "$copy/$file"
 
-  if ! make -C "$copy" --no-print-directory lint-slang-full > "$copy/mutant-lint.log" 2>&1; then
+  # A file that only the bonded block holds is linted in the bonded build
+  lint=lint-slang-full
+  if ! grep -qx "$file" rtl/hv_fec.f && grep -qx "$file" rtl/hv_fec_bond.f; then
+    lint=lint-slang-bond
+  fi
+  if ! make -C "$copy" --no-print-directory "$lint" > "$copy/mutant-lint.log" 2>&1; then
     echo "m$row $unit $file:$found: does not build"
     return
   fi
