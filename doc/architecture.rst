@@ -488,3 +488,57 @@ rule 1 skips the absent marker. Rules 5 to 7 need every rotation of the
 profile, so they are evaluated from the staging register when the profile's
 last word arrives, which comes after the last rotation word. "At least two
 present" is a small tree of gates per row and per column rather than a count.
+
+Bonded block
+------------
+
+``hv_fec_bond`` puts two unchanged ``hv_fec_top`` instances, ``u_lane0`` and
+``u_lane1``, behind a thin shell for an 80 Gb/s-class link. The specification
+is ``doc/bond.rst``. The instances run in lockstep, so the shell never moves
+state between them. It only forks what both must see, frames each lane's LLRs,
+buffers each lane's coded slots and checks that the two instances still agree.
+
+.. code-block:: text
+
+   APB ──► hv_bond_apb ─┬─► u_lane0, u_lane1 (same cycle, read where a lane must not write)
+                        └─► hv_bond_regs ◄── hv_bond_lockstep ◄── control outputs of both
+   dec_desc ──► hv_bond_fork ──► both instances, N into each lane's length FIFO
+   llr0 ──► hv_bond_llr_lane (deskew FIFO, framer) ─┐
+   llr1 ──► hv_bond_llr_lane (deskew FIFO, framer) ─┴─► hv_bond_join ──► both instances
+   enc_desc, enc_in ──► hv_bond_fork ──► both instances
+   both instances ──► dec_out, soft_out (wired), tuser through hv_bond_status
+   u_lane0 ──► hv_bond_enc_out ──► enc_out0      u_lane1 ──► hv_bond_enc_out ──► enc_out1
+
+Each fork is combinational. An instance's tvalid is the input tvalid gated by
+the other instance's tready and the fork's room, so in lockstep both instances
+see the same tvalid and take the transfer in the same cycle. Every tready of
+``hv_fec_top`` is a register, so the gating makes no loop.
+
+A lane's framer takes slots from the head of its deskew FIFO and N from the
+head of its length FIFO, and writes one slot per cycle into its output
+register, a lane slot or a zero slot. A pair starts in the cycle after the
+previous pair's last slot, with no bubble, as long as its N has arrived. The
+join is an AND of the two output registers' valid bits and the instances'
+treadys. The flags of a pair are pushed into the lane's flag FIFO with the
+pair's last slot, which waits while that FIFO is full. ``hv_bond_status`` pops
+both flag FIFOs on every tlast beat of ``dec_out`` and ORs the flags into the
+lanes' halves of tuser. An error frame can leave before a lane has framed its
+pair, because the instances emit it without waiting for the slots. The status
+merge then counts the missing entry and drops that lane's next push, whose
+flags belong to the error frame anyway.
+
+The deskew FIFOs hold 66 slots of 721 bits (241 in the layout build), so the
+RAM wrapper builds them from register-file macros behind ``hv_fifo``'s
+two-entry output buffer. The coded-output FIFOs hold 66 slots of 161 bits
+(65 in the layout build). The length FIFOs (16 x 14 bits) and flag FIFOs
+(64 x 2 bits) are flops. Every tready of the shell comes from a registered
+count, and the lockstep compare is registered once, so the shell adds no path
+from an input port to an output port.
+
+At full size ``make synth-bond`` synthesizes the shell with both instances as
+black boxes to 27,401 cells and 12,381 um2, of which each LLR lane takes 4,927
+um2 with 12 ``fakeregfile_128x64`` macros (``make synth-bond_lane``). That is
+about 1% of the two instances. The least slack, +179 ps, is on lane 1's
+``llr_tready`` through the join and the framer into the deskew FIFO's count,
+and starts at the time that synthesis assumes for a black-box output, later
+than the instance's own register.
