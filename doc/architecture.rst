@@ -532,8 +532,9 @@ RAM wrapper builds them from register-file macros behind ``hv_fifo``'s
 two-entry output buffer. The coded-output FIFOs hold 66 slots of 161 bits
 (65 in the layout build). The length FIFOs (16 x 14 bits) and flag FIFOs
 (64 x 2 bits) are flops. Every tready of the shell comes from a registered
-count, and the lockstep compare is registered once, so the shell adds no path
-from an input port to an output port.
+count, and the lockstep compare is registered once. The one path from an input
+port to an output port is the APB bridge's decode of ``paddr`` and ``pwrite``
+into ``prdata`` and ``pslverr``, which is stable for the whole transfer.
 
 At full size ``make synth-bond`` synthesizes the shell with both instances as
 black boxes to 27,401 cells and 12,381 um2, of which each LLR lane takes 4,927
