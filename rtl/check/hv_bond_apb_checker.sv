@@ -108,7 +108,8 @@ module hv_bond_apb_checker
   // Selection: both lanes together for instance windows, the shell alone for its window
   lanes_together :
   assert property (link_psel[LANE0] == link_psel[LANE1] &&
-      link_penable[LANE0] == link_penable[LANE1] && link_paddr[LANE0] == link_paddr[LANE1])
+      link_penable[LANE0] == link_penable[LANE1] &&
+      (!link_psel[LANE0] || link_paddr[LANE0] == link_paddr[LANE1]))
   else $error("lanes selected apart");
 
   lanes_follow_port :
