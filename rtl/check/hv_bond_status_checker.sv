@@ -36,6 +36,7 @@ module hv_bond_status_checker
   assign last_beat = dec_out_tvalid && dec_out_tlast;
   assign last_transfer = last_beat && dec_out_tready;
 
+  // A beat without tvalid may carry unknown data
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [DEC_USER_W-1:0] merged;
     logic [DEC_USER_W-1:0] added;
@@ -48,16 +49,16 @@ module hv_bond_status_checker
     else $error("lane %0d flags pushed into a full flag FIFO", lane);
 
     tuser_keeps_status :
-    assert property ((merged & ~FLAG_BITS) == (lane_tuser[lane] & ~FLAG_BITS)
+    assert property (dec_out_tvalid |-> (merged & ~FLAG_BITS) == (lane_tuser[lane] & ~FLAG_BITS)
         && (merged & lane_tuser[lane]) == lane_tuser[lane])
     else $error("lane %0d status changed outside the framing flags", lane);
 
     flags_only_on_last_beat :
-    assert property (!last_beat |-> added == '0)
+    assert property (dec_out_tvalid && !dec_out_tlast |-> added == '0)
     else $error("lane %0d framing flags on a beat without tlast", lane);
 
     flags_not_on_error_frame :
-    assert property (lane_tuser[lane][STATUS_DESC_INVALID_BIT] |-> added == '0)
+    assert property (last_beat && lane_tuser[lane][STATUS_DESC_INVALID_BIT] |-> added == '0)
     else $error("lane %0d framing flags written into an error frame", lane);
 
     written_on_last_transfer :
