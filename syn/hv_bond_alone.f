@@ -1,7 +1,13 @@
 -f rtl/prim/hv_prim.f
 rtl/hv_pkg.sv
 rtl/hv_bond_pkg.sv
+rtl/hv_apb_if.sv
 rtl/hv_stream_if.sv
+rtl/hv_bond_event_if.sv
+rtl/hv_bond_apb.sv
+rtl/hv_bond_regs.sv
+rtl/hv_bond_lockstep.sv
 rtl/hv_bond_fork.sv
 rtl/hv_bond_enc_out.sv
 syn/hv_bond_enc_out_alone.sv
+syn/hv_bond_control_alone.sv

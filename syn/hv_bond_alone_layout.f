@@ -1,0 +1,2 @@
++define+HV_LAYOUT
+-f syn/hv_bond_alone.f
