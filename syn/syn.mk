@@ -217,7 +217,26 @@ equiv-$(1): $(call PNR_RESULTS,$(1))/6_final.v
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call pnr_build,$(unit))))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
+# The bonded block's shell at the layout size, in three layouts with flat ports: the two LLR lanes,
+# join and status merge in the wrapper of their unit test, one coded-output FIFO, and the bridge,
+# shell registers, lockstep check and forks together
+BOND_PNR_UNITS := bond_lane_top hv_bond_enc_out_alone hv_bond_control_alone
+bond_lane_top.layout_list := dv/bond_lane/bond_lane_layout.f
+hv_bond_enc_out_alone.layout_list := syn/hv_bond_alone_layout.f
+hv_bond_control_alone.layout_list := syn/hv_bond_alone_layout.f
+BOND_PNR_DEPENDS := syn/hv_bond_alone_layout.f syn/hv_bond_alone.f syn/hv_bond_enc_out_alone.sv \
+  syn/hv_bond_control_alone.sv dv/bond_lane/bond_lane_layout.f dv/bond_lane/bond_lane.f \
+  dv/bond_lane/bond_lane_rtl.f dv/bond_lane/bond_lane_top.sv
+
+$(foreach unit,$(BOND_PNR_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit),,\
+  $($(unit).layout_list))))
+$(foreach unit,$(BOND_PNR_UNITS),$(eval $(SYN_BUILD)/layout/$(unit)/$(unit).v: $(BOND_PNR_DEPENDS)))
+$(foreach unit,$(BOND_PNR_UNITS),$(eval $(call pnr_build,$(unit))))
+
+.PHONY: pnr-bond
+pnr-bond: $(addprefix pnr-,$(BOND_PNR_UNITS)) $(addprefix equiv-,$(BOND_PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS)) pnr-bond
 
 # Gate-level simulation of the layout build. The top's netlist leaves the stages out, and every
 # stage instance takes the one stage netlist of synth-layout-hv_stage.
