@@ -34,10 +34,36 @@ if {[llength $macros] > 2 * $per_column} {
     [expr {$core_top - $core_bottom}] um"
 }
 
+# The right column's pins stand midway between two M5 tracks. Where a track crossed them, the router
+# dropped vias onto the pins whose metal reached the supply rails beside them, and left 850 to 1,370
+# violations in a column of four.
+set tech [ord::get_db_tech]
+set dbu [$tech getDbUnitsPerMicron]
+set tracks [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set pitch [expr {[lindex $tracks 1] - [lindex $tracks 0]}]
+set pin_width 0
+foreach mterm [[[$block findInst [lindex $macros 0]] getMaster] getMTerms] {
+  if {[$mterm getSigType] eq "SIGNAL"} {
+    set pin_width [[lindex [[lindex [$mterm getMPins] 0] getGeometry] 0] getDX]
+    break
+  }
+}
+set right_limit [expr {round(($core_right - $width) * $dbu)}]
+set right_x ""
+foreach track $tracks {
+  set x [expr {$track + ($pitch - $pin_width) / 2}]
+  if {$x <= $right_limit} {
+    set right_x [expr {double($x) / $dbu}]
+  }
+}
+if {$right_x eq ""} {
+  error "macro_columns.tcl: no M5 track left of the right column"
+}
+
 # Right column first, each column centred in height
 set right_count [expr {min([llength $macros], $per_column)}]
 set columns [list \
-  [list [lrange $macros 0 [expr {$right_count - 1}]] [expr {$core_right - $width}] R0] \
+  [list [lrange $macros 0 [expr {$right_count - 1}]] $right_x R0] \
   [list [lrange $macros $right_count end] $core_left MY]]
 
 foreach column $columns {
