@@ -29,11 +29,18 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON = 0.2
 
-# The register files of the ingress (five) and of the register file (four) stand in two columns at
-# the sides of the core
-ifneq ($(filter $(DESIGN_NAME),hv_llr_ingress hv_regs),)
+# The register files of the ingress (five), of the register file (four) and of the bonded block's
+# coded-output FIFO (two) stand in two columns at the sides of the core
+ifneq ($(filter $(DESIGN_NAME),hv_llr_ingress hv_regs hv_bond_enc_out_alone),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
 export CORE_ASPECT_RATIO = 1.6
+endif
+
+# The eight of the bonded block's two deskew FIFOs stand four to a column, which needs a core more
+# than twice as high as it is wide
+ifeq ($(DESIGN_NAME),bond_lane_top)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
+export CORE_ASPECT_RATIO = 2.2
 endif
 
 # Hooks
