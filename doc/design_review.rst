@@ -366,3 +366,91 @@ exit of a stage.
        N = L settling in several stages in one advance, bit-exact.
        ``make synth``: the channel registers of ``hv_stage_chain`` at full
        size.
+
+Bonded block
+------------
+
+The plan of the bonded block was reviewed in the same way before its RTL was
+written, by working lost and extra tlasts, accesses during a commit, long
+mapper stalls and faults in one lane through the shell and both instances. The
+reviewer found no handshake of ``hv_fec_top`` that depends on data: gating
+counts advances, ECC data errors only set flags, and soft output changes only
+data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 25
+     - Lane 1 loses pair A's tlast and sends A and B as one packet. With the
+       pair ended at either lane's tlast and the other lane flushed through its
+       own, every later pair uses up one packet per lane, so lane 1 stays a
+       frame ahead and lane 0 loses every pair whose lane-1 partner is shorter,
+       until reset.
+     - high
+     - Each lane is framed in the shell against the pair's N from the forked
+       descriptor. An early tlast is padded with zero LLRs, slots past N - 1
+       are dropped through the lane's own tlast, and an N out of range gives
+       one zero slot, so both instances see tlast on slot N - 1. The lane's
+       TLAST_EARLY or TLAST_MISSING reaches its status through a flag FIFO.
+     - ``make test-tb_bond_layout_framing``: early, late and missing tlast on
+       one lane and on both, every later pair exact on both lanes.
+       ``make test-tb_bond_layout_invalid``: N out of range and a disabled
+       profile between good pairs. The framer proof
+       (``make formal-bond_framer``) and the lane test
+       (``make test-bond_lane``).
+   * - 26
+     - A lane-window read of a table word during a commit reaches one
+       instance only. If the commit gives way to the read, that lane completes
+       one cycle later, and a descriptor accepted in between is stamped with
+       different banks in the two lanes, so the pair decodes with two
+       profiles.
+     - medium
+     - Every APB access reaches both instances in the same cycle. A write that
+       one lane must not take reaches it as a read of the same address.
+     - ``make test-tb_bond_layout_commit``: a lane-window table read during a
+       commit with pairs in flight, both lanes switching on the same pair.
+       The shell test (``make test-bond_shell``) checks what each lane sees
+       for every window and offset.
+   * - 27
+     - The plan promised 80 Gb/s of payload. At 320 MHz and rate 7/8 the pair
+       carries at most 80.13 Gb/s with N = 4,096 and m_s = 26, 79.40 Gb/s at
+       m_s = 63, and at most 71.0 Gb/s with 256-slot frames.
+     - medium
+     - The documents give the payload formula with these figures and call the
+       block 80 Gb/s-class. The clock stays at 320 MHz, the target of the
+       block.
+     - The README states the formula and the input utilization measured at
+       full size (``make test-tb_bond_throughput``).
+   * - 28
+     - With ``enc_out`` tready given to both instances only while both lane
+       FIFOs have room, a 64-cycle pilot on mapper 1 stops both encoders once
+       lane 1's small FIFO is full, and mapper 0 receives nothing for about 60
+       cycles although it is ready.
+     - medium
+     - A coded-output FIFO per lane and a deskew FIFO per LLR lane, each with
+       64 slots of slack, so that one side stalling alone for up to 64 cycles
+       does not reach the other.
+     - ``make test-tb_bond_layout_enc_stall``: one mapper stalling 64 cycles
+       alone with the other never starved, and 65 cycles with the stall
+       reaching it, on both lanes. ``make test-tb_bond_layout_skew``: skews of
+       0, 1, 64, 65 and 1,000 slots.
+   * - 29
+     - Lane 1's half of a pair is uncorrectable, or lane 1 alone has
+       ECC_FATAL. A broadcast read of IRQ_STATUS or STATUS returns lane 0's
+       zero, so a handler finds no source while ``irq`` stays high. ECC_FATAL
+       need not cause a handshake difference, so LOCKSTEP_FAULT need not
+       follow.
+     - medium
+     - Broadcast reads of STATUS and IRQ_STATUS return the OR of both lanes,
+       the shell status has an interrupt-pending bit per lane, and the
+       lockstep check is tested by a testbench force on one instance's input.
+     - ``make test-tb_bond_layout_lane_errors``: an uncorrectable frame and an
+       ECC_FATAL in lane 1 alone, seen through the broadcast window.
+       ``make test-tb_bond_layout_lockstep``: LOCKSTEP_FAULT from a forced
+       input, then reset and exact pairs.
