@@ -11,10 +11,12 @@ class tb_dec_job extends tb_job;
   int beats_seen;
   int shift;
 
-  // Stage gating: GATE of the frame's profile, and the model's stages and lowest settling stage
+  // Stage gating: GATE of the frame's profile, the model's stages and lowest settling stage, and
+  // the STAGES of its status once seen
   bit gated;
   int stages;
   int settled;
+  int stages_seen = -1;
 
   // Soft stream, checked on its own
   int soft_beats_seen;

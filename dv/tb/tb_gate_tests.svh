@@ -622,18 +622,23 @@ class tb_gate_tests extends tb_ecc_tests;
   endtask
 
   // The same noisy frames at the FER 1e-2 point of the 5/6 profile (3.26 dB at N = 256), once
-  // gated and once not, with the stages' datapath switching counted by tb_gate_watch (the
-  // "stage switching" lines at the end of the log). A build
-  // without K = 18 takes its regular image of the largest memory at 3 dB.
+  // gated and once not. The watch module of every stage counts its datapath switching by the GATE
+  // of its newest frame. The gated frames must toggle fewer bits than the ungated ones, and skip
+  // exactly the stage-slots that the model gives them, by their status and by STAGES_SKIPPED. A
+  // build without K = 18 takes its regular image of the largest memory at 3 dB.
   task test_gate_switching();
     localparam int unsigned LENGTH = 256;
     int count = frames == 0 ? 16 : frames;
     int image = -1;
     int entries[PROFILES];
     real ebn0;
-    tb_dec_job gated_jobs[$];
-    tb_dec_job ungated_jobs[$];
-    int stages;
+    tb_dec_job halves[2][$];
+    logic [APB_DATA_W-1:0] counter[3];
+    longint unsigned toggled[2];
+    longint unsigned model_frames[2];
+    longint unsigned model_slots[2];
+    longint unsigned seen_slots[2];
+    logic [APB_DATA_W-1:0] counted;
     foreach (env.regular[n]) begin
       if (image_columns(env.regular[n]) != 18) continue;
       if (image < 0 || env.image_memory(env.regular[n]) > env.image_memory(image))
@@ -647,6 +652,8 @@ class tb_gate_tests extends tb_ecc_tests;
         if (env.image_memory(env.regular[n]) > env.image_memory(image)) image = env.regular[n];
       end
     end
+    if (!$test$plusargs("switching"))
+      env.shared.error("gate switching: run without +switching, so no stage counts its switching");
     foreach (entries[p]) entries[p] = -1;
     entries[0] = tb_image_regate(image, 1);
     entries[1] = image;
@@ -655,20 +662,67 @@ class tb_gate_tests extends tb_ecc_tests;
     $display("gate switching: %s, N %0d, %.2f dB, %0d frames", tb_image_name(image), LENGTH, ebn0,
              count);
 
-    stages = 0;
     for (int n = 0; n < count; n++) begin
-      gated_jobs.push_back(env.make_dec(0, LENGTH, 0, CHANNEL_AWGN, ebn0));
-      ungated_jobs.push_back(env.make_dec_copy(gated_jobs[n], 1));
-      stages += gated_jobs[n].stages;
+      halves[1].push_back(env.make_dec(0, LENGTH, 0, CHANNEL_AWGN, ebn0));
+      halves[0].push_back(env.make_dec_copy(halves[1][n], 1));
     end
 
-    // The watch module of each stage counts under +switching by the GATE of its newest frame, and
-    // prints its two counts at the end of the run
+    // Gated half first, then the ungated copies
+    env.read_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * COUNT_STAGES_SKIPPED), counter[0],
+                      !env.shared.has_statistics);
+    tb_switching_clear();
     for (int half = 0; half < 2; half++) begin
-      batch = half == 0 ? gated_jobs : ungated_jobs;
+      batch = halves[1-half];
       send_back_to_back();
+      env.read_register(APB_ADDR_W'(ADDR_COUNTERS + 4 * COUNT_STAGES_SKIPPED), counter[half+1],
+                        !env.shared.has_statistics);
     end
+    toggled[0] = tb_switching(0);
+    toggled[1] = tb_switching(1);
+
+    // Skipped stage-frames and stage-slots of each half, by the model and by the frames' status
+    for (int gate = 0; gate < 2; gate++) begin
+      model_frames[gate] = 0;
+      model_slots[gate]  = 0;
+      seen_slots[gate]   = 0;
+      foreach (halves[gate][n]) begin
+        tb_dec_job job = halves[gate][n];
+        model_frames[gate] += env.board.skipped(job.stages);
+        model_slots[gate] += longint'(job.length) * env.board.skipped(job.stages);
+        if (job.stages_seen < 0)
+          env.shared.error($sformatf("gate switching: %s left without its status", job.describe()));
+        else seen_slots[gate] += longint'(job.length) * env.board.skipped(job.stages_seen);
+      end
+    end
+    $display("gate switching: %0d toggled datapath register bits with GATE set, %0d clear",
+             toggled[1], toggled[0]);
     $display("gate switching: gated frames took %.2f stages on average, %0d stage-frames skipped",
-             real'(stages) / real'(count), DECODER_STAGES * count - stages);
+             DECODER_STAGES - real'(model_frames[1]) / real'(count), model_frames[1]);
+    $display("gate switching: stage-slots skipped %0d gated and %0d ungated, model %0d and %0d",
+             seen_slots[1], seen_slots[0], model_slots[1], model_slots[0]);
+
+    if (toggled[1] >= toggled[0])
+      env.shared.error($sformatf(
+                       "gate switching: gated frames toggled %0d bits, ungated frames %0d",
+                       toggled[1],
+                       toggled[0]
+                       ));
+    for (int gate = 0; gate < 2; gate++) begin
+      if (seen_slots[gate] != model_slots[gate])
+        env.shared.error($sformatf(
+                         "gate switching: %s frames skipped %0d stage-slots, the model gives %0d",
+                         gate == 1 ? "gated" : "ungated",
+                         seen_slots[gate],
+                         model_slots[gate]
+                         ));
+      counted = counter[2-gate] - counter[1-gate];
+      if (env.shared.has_statistics && longint'(counted) != model_frames[gate])
+        env.shared.error($sformatf(
+                         "gate switching: STAGES_SKIPPED grew by %0d over %s frames, model %0d",
+                         counted,
+                         gate == 1 ? "gated" : "ungated",
+                         model_frames[gate]
+                         ));
+    end
   endtask
 endclass

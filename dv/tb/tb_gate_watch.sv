@@ -33,7 +33,12 @@ module tb_gate_watch
 
   // Switching with +switching, counted in the cycle after each advance and split by the GATE of
   // the stage's newest frame. The stage is a hierarchical block of its own in the top-level model,
-  // so the counts are printed here at the end rather than read by the test.
+  // which the test cannot reach by name, so each count also goes to the testbench's C++ side.
+  import "DPI-C" function void tb_switching_add(
+    input int gate,
+    input longint unsigned bits
+  );
+
   bit counting;
   longint unsigned switching[2];
   logic [$bits(datapath)-1:0] previous;
@@ -43,15 +48,17 @@ module tb_gate_watch
   initial counting = $test$plusargs("switching");
 
   // A reset clears the counts, so they cover the run after the last reset
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin : count_switching
+    longint unsigned toggled;
     previous <= datapath;
     advanced <= rst_n && advance;
     advanced_gate <= newest_gate;
     if (!rst_n) begin
       switching <= '{default: 0};
     end else if (counting && advanced) begin
-      switching[advanced_gate] <= switching[advanced_gate] +
-          longint'($countones(datapath ^ previous));
+      toggled = longint'($countones(datapath ^ previous));
+      switching[advanced_gate] <= switching[advanced_gate] + toggled;
+      tb_switching_add(int'(advanced_gate), toggled);
     end
   end
 

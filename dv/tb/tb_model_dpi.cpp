@@ -112,6 +112,9 @@ std::map<std::pair<int, int>, int> shifted_images;
 std::map<std::pair<int, int>, int> gated_images;
 int next_job = 1;
 
+// Toggled datapath register bits of all stages, by the GATE of each stage's newest frame
+unsigned long long switching[2];
+
 uint64_t splitmix(uint64_t *state) {
   uint64_t z = (*state += 0x9e3779b97f4a7c15ULL);
   z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
@@ -1133,5 +1136,13 @@ int tb_enc_syndrome(int id) {
 }
 
 void tb_enc_free(int id) { encoder_jobs.erase(id); }
+
+// Stage switching, added by the watch module of every stage
+
+void tb_switching_add(int gate, unsigned long long bits) { switching[gate != 0] += bits; }
+
+unsigned long long tb_switching(int gate) { return switching[gate != 0]; }
+
+void tb_switching_clear() { switching[0] = switching[1] = 0; }
 
 }  // extern "C"

@@ -407,6 +407,10 @@ package tb_pkg;
   import "DPI-C" function int tb_enc_syndrome(input int id);
   import "DPI-C" function void tb_enc_free(input int id);
 
+  // Stage switching that the watch modules have counted
+  import "DPI-C" function longint unsigned tb_switching(input int gate);
+  import "DPI-C" function void tb_switching_clear();
+
   // Text padded with spaces to a table column
   function automatic string pad(string text, int width);
     string padded = text;

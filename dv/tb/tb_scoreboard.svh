@@ -288,6 +288,7 @@ class tb_scoreboard;
     // uncorrectable word has its own syndrome
     mask = '1;
     if (expected_last) begin
+      job.stages_seen = int'(user[USER_STAGES+:4]);
       ecc_settle(job, user);
       mask = ~job.ecc_allowed;
       if (job.ecc_damaged) mask &= ~(USER_SYNDROME | USER_STAGES_FIELD);

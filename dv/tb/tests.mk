@@ -37,7 +37,7 @@ TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:3
 TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46 soft_hold:47 ecc_single:48 \
   gate_random:49
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
-# The switching test has the watch module of every stage count and print its datapath switching
+# The switching test has the watch module of every stage count its datapath switching
 TB_ARGS_gate_switching := +switching
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1

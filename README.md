@@ -135,7 +135,7 @@ slow corner and 3.125 ns.
 | top at full size, stages apart, with the mark channels | 317,350 cells, 53,224 um2, slack +315 ps with ECC, on the last stage's record into the syndrome unit's reliabilities; 316,737 cells, 53,079 um2, slack +350 ps without; the channel registers have +2,434 ps | `make synth`, `make synth-no_ecc` |
 | stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
 | stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
-| stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 291,145,844 gated against 293,646,342 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,828,278 against 103,048,767 (-9%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "stage switching" lines of the log) |
+| stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 288,653,438 gated against 291,121,706 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,150,158 against 102,701,166 (-9.3%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "gate switching" lines of the log; the test fails unless the gated frames toggle fewer bits and skip the stage-slots that the model gives them) |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
@@ -268,8 +268,6 @@ Not run:
 
 - CI on all eight cores with stage gating. The timed runs used six cores and
   two cores side by side (see the results table).
-- The switching figure is measured on 16 frames per half and is not compared
-  against a target or checked for a drop by the test.
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
