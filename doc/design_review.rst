@@ -309,7 +309,7 @@ exit of a stage.
      - low
      - The last stage's record data reads never count, and an injection
        there is silent. Its control codewords are read and count.
-     - Stage unit test run ``ecc-silent`` and ``make test-tb_ecc_single``:
+     - Stage unit test run ``ecc-silent`` and ``make test-tb_layout_ecc_single``:
        an injection into stage 11's record data counts nothing, flags no
        frame, and every frame is bit-exact.
    * - 21

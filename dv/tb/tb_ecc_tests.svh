@@ -443,12 +443,15 @@ class tb_ecc_tests extends tb_tests;
 
   // Tests
 
-  // Single flips: every stage and memory, and each window word width, under random traffic, armed
-  // with the decoder busy, stalled at its input or outputs, or idle; then stored bits that do not
-  // exist, the last slot of a frame, an injection across a commit, words first read by an absent
-  // entry and words that only the exit reads
+  // Single flips under random traffic, armed with the decoder busy, stalled at its input or
+  // outputs, or idle. The layout build takes every stage with each memory, stored bits that do not
+  // exist, the last slot of a frame and an injection across a commit. The full-size model is
+  // several times slower, so the full build takes only what the layout build lacks: each window
+  // word width, its record and control words, and words that only the exit reads. Both take words
+  // first read by an absent entry.
   task test_ecc_single();
     int entries[PROFILES];
+    place_t places[$];
     if (!has_ecc) begin
       ecc_absent();
       return;
@@ -465,10 +468,16 @@ class tb_ecc_tests extends tb_tests;
       stall_changes();
       begin
         start_clean();
-        sweep(frames);
+`ifdef HV_LAYOUT
+        stage_places(places);
+        sweep(places, frames);
         bit_cases();
         last_slot_cases();
         commit_case();
+`else
+        width_places(places);
+        sweep(places, frames);
+`endif
         absent_tap_cases();
         exit_only_cases();
         traffic_stop = 1'b1;
@@ -494,20 +503,34 @@ class tb_ecc_tests extends tb_tests;
              env.board.dec_frames);
   endtask
 
-  // Every stage with each memory, the window word widths taking turns over the stages, in random
-  // order and arming state
-  protected task sweep(int count);
+  // Every stage with each memory, the window word widths taking turns over the stages
+  protected function void stage_places(ref place_t places[$]);
     int kinds[$];
-    place_t places[$];
-    arm_e mode;
-    int pick;
-    int draw;
     window_widths(kinds);
     for (int stage = 0; stage < ECC_STAGES; stage++) begin
       places.push_back(make_place(stage, MEMORY_WINDOW, kinds[stage%kinds.size()], 1'b0));
       places.push_back(make_place(stage, MEMORY_RECORD, 0, 1'b0));
       places.push_back(make_place(stage, MEMORY_CONTROL, 0, 1'b0));
     end
+  endfunction
+
+  // A window word of each width, a record word that has a reader and a control word, each in a
+  // random stage
+  protected function void width_places(ref place_t places[$]);
+    int kinds[$];
+    window_widths(kinds);
+    foreach (kinds[n]) begin
+      places.push_back(make_place(random.below(ECC_STAGES), MEMORY_WINDOW, kinds[n], 1'b0));
+    end
+    places.push_back(make_place(random.below(ECC_STAGES - 1), MEMORY_RECORD, 0, 1'b0));
+    places.push_back(make_place(random.below(ECC_STAGES), MEMORY_CONTROL, 0, 1'b0));
+  endfunction
+
+  // Single flips into the places in random order and arming state; count 0 takes them all
+  protected task sweep(place_t places[$], int count);
+    arm_e mode;
+    int   pick;
+    int   draw;
     if (count <= 0 || count > places.size()) count = places.size();
     for (int n = 0; n < count; n++) begin
       pick = random.below(places.size());
