@@ -17,34 +17,30 @@ module hv_secded_decode
     output logic              uncorrectable
 );
 
-  typedef logic [DATA_W-1:0][HAMMING_W-1:0] position_table_t;
-
-  function automatic position_table_t position_table();
-    position_table_t table_value;
-    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      table_value[bit_index] = HAMMING_W'(secded_position(bit_index));
-    end
-    return table_value;
-  endfunction
-
-  localparam position_table_t POSITION = position_table();
-  localparam logic [HAMMING_W-1:0] LAST_POSITION = POSITION[DATA_W-1];
+  localparam logic [HAMMING_W-1:0] LAST_POSITION = HAMMING_W'(secded_position(DATA_W - 1));
 
   logic [DATA_W-1:0] stored;
+  logic [DATA_W-1:0][HAMMING_W-1:0] share;
   logic [HAMMING_W-1:0] syndrome;
   logic odd;
   logic known;
 
   assign stored = codeword[DATA_W-1:0];
+  assign odd = ^codeword;
+
+  for (genvar bit_index = 0; bit_index < DATA_W; bit_index++) begin : g_data_bit
+    localparam logic [HAMMING_W-1:0] POSITION = HAMMING_W'(secded_position(bit_index));
+
+    assign share[bit_index] = POSITION & {HAMMING_W{stored[bit_index]}};
+    assign data[bit_index]  = stored[bit_index] ^ (odd && syndrome == POSITION);
+  end
 
   always_comb begin
     syndrome = codeword[DATA_W+:HAMMING_W];
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      syndrome ^= POSITION[bit_index] & {HAMMING_W{stored[bit_index]}};
+      syndrome ^= share[bit_index];
     end
   end
-
-  assign odd = ^codeword;
 
   // Positions above the last data bit exist only as check bits. With every position taken by a
   // data or check bit the comparison would be constant, which lint refuses.
@@ -54,12 +50,6 @@ module hv_secded_decode
     assign known = 1'b1;
   end else begin : g_some_positions
     assign known = syndrome <= LAST_POSITION || (syndrome & (syndrome - 1'b1)) == '0;
-  end
-
-  always_comb begin
-    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      data[bit_index] = stored[bit_index] ^ (odd && syndrome == POSITION[bit_index]);
-    end
   end
 
   assign corrected = odd && known;

@@ -10,24 +10,19 @@ module hv_secded_encode
     output logic [CODE_W-1:0] codeword
 );
 
-  typedef logic [DATA_W-1:0][HAMMING_W-1:0] position_table_t;
-
-  function automatic position_table_t position_table();
-    position_table_t table_value;
-    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      table_value[bit_index] = HAMMING_W'(secded_position(bit_index));
-    end
-    return table_value;
-  endfunction
-
-  localparam position_table_t POSITION = position_table();
-
+  logic [DATA_W-1:0][HAMMING_W-1:0] share;
   logic [HAMMING_W-1:0] check;
+
+  for (genvar bit_index = 0; bit_index < DATA_W; bit_index++) begin : g_data_bit
+    localparam logic [HAMMING_W-1:0] POSITION = HAMMING_W'(secded_position(bit_index));
+
+    assign share[bit_index] = POSITION & {HAMMING_W{data[bit_index]}};
+  end
 
   always_comb begin
     check = '0;
     for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      check ^= POSITION[bit_index] & {HAMMING_W{data[bit_index]}};
+      check ^= share[bit_index];
     end
   end
 
