@@ -11,6 +11,8 @@ rtl/hv_channel_if.sv
 rtl/hv_event_if.sv
 rtl/hv_ecc_if.sv
 rtl/hv_ingress_if.sv
+rtl/hv_inject_if.sv
+rtl/hv_record_found_if.sv
 rtl/hv_shift_net.sv
 rtl/hv_check_expand.sv
 rtl/hv_cn_array.sv
@@ -20,6 +22,8 @@ rtl/hv_window_taps.sv
 rtl/hv_window_mem.sv
 rtl/hv_record_queue.sv
 rtl/hv_settle.sv
+rtl/hv_record_store.sv
+rtl/hv_stage_ecc.sv
 rtl/hv_stage.sv
 rtl/hv_stage_chain.sv
 rtl/hv_commit.sv

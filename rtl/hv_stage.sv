@@ -53,7 +53,6 @@ module hv_stage
   localparam int unsigned FILL_W = WINDOW_ADDR_W + 1;
   localparam int unsigned DISTANCE_W = SLOT_INDEX_W + 1;
   localparam logic [POST_W-1:0] POST_LIMIT = POST_W'(POST_MAX);
-  localparam int unsigned FLIP_W = 2 ** ECC_BIT_W;
 
   typedef logic signed [DISTANCE_W-1:0] distance_t;
 
@@ -84,22 +83,6 @@ module hv_stage
     ksel_e ksel;
     rotation_t [MAX_COLUMNS-1:0] rotation;
   } restore_fields_t;
-
-  // What leaves with a slot, stored at its address until it exits
-  typedef struct packed {
-    slot_tag_t tag;
-    logic marker;
-    logic [TAG_W-1:0] marker_tag;
-    check_record_t check;
-  } exit_word_t;
-
-  // The same fields but the record, with the slot's ECC flags, as one codeword
-  typedef struct packed {
-    ecc_flags_t ecc;
-    logic [TAG_W-1:0] marker_tag;
-    logic marker;
-    slot_tag_t tag;
-  } control_word_t;
 
   if (STAGE_LATENCY != EXIT_LATENCY || STEP_RESTORE != STEP_WRITE_TAPS + 1) begin : g_step_check
     $error("hv_stage: pipeline steps do not meet STAGE_LATENCY or the window write timing");
@@ -139,11 +122,10 @@ module hv_stage
   logic push_skip;
   logic newest_skip;
   frame_record_t departing_record;
-  exit_word_t exit_word;
+  slot_tag_t exit_tag;
 
   assign record_push = advance && in_record_valid && in_tag.valid;
-  assign record_depart = advance && step_q[STEP_READ].live && exit_word.tag.valid &&
-      exit_word.tag.first;
+  assign record_depart = advance && step_q[STEP_READ].live && exit_tag.valid && exit_tag.first;
   assign record_finish = advance && step_q[STEP_WRITE-1].tag.valid && step_q[STEP_WRITE-1].tag.last;
 
   hv_record_queue record_queue (
@@ -268,11 +250,7 @@ module hv_stage
   logic window_uncorrectable;
   logic [ECC_BANK_W-1:0] window_bank;
   word_t window_word;
-  logic inject_pending;
-  ecc_inject_t inject_q;
-  logic [FLIP_W-1:0] inject_flip;
-  logic window_inject_taken;
-  logic window_inject_written;
+  hv_inject_if injection ();
 
   hv_window_mem #(
       .ECC_EN(ECC_EN)
@@ -301,11 +279,11 @@ module hv_stage
       .report_uncorrectable(window_uncorrectable),
       .report_bank(window_bank),
       .report_word(window_word),
-      .inject_pending(inject_pending && inject_q.memory == ECC_WINDOW),
-      .inject_bank(inject_q.bank),
-      .inject_flip(inject_flip),
-      .inject_taken(window_inject_taken),
-      .inject_written(window_inject_written)
+      .inject_pending(injection.pending && injection.memory == ECC_WINDOW),
+      .inject_bank(injection.bank),
+      .inject_flip(injection.flip),
+      .inject_taken(injection.window_taken),
+      .inject_written(injection.window_written)
   );
 
   // Forced positions of the tap slots, pinned in natural order
@@ -486,413 +464,71 @@ module hv_stage
   assign kept_check = step_q[STEP_CHECK].skip ? '0 : new_check;
 
   // Check records until exit
-  ecc_flags_t stored_flags;
-  ecc_flags_t record_flags;
-  ecc_flags_t control_flags;
-  logic report;
-  logic [RECORD_CODEWORDS-1:0] record_counted_corrected;
-  logic [RECORD_CODEWORDS-1:0] record_counted_uncorrectable;
-  logic control_counted_corrected;
-  logic control_counted_uncorrectable;
-  logic record_inject_taken;
-  logic record_inject_written;
+  logic exit_marker_flag;
+  logic [TAG_W-1:0] exit_marker_tag;
+  check_record_t exit_check;
+  hv_record_found_if record_found ();
 
-  if (ECC_EN) begin : g_record_ecc
-    localparam int unsigned RecordPaddedW = RECORD_CODEWORDS * RECORD_DATA_W;
-    localparam int unsigned RecordStoredW = RECORD_CODEWORDS * RECORD_COLUMN_W;
-    localparam int unsigned RecordCodeW = RECORD_DATA_W + hv_prim_pkg::secded_check_bits(
-        RECORD_DATA_W
-    );
-    localparam int unsigned ControlDataW = $bits(control_word_t);
-    localparam int unsigned ControlCodeW = ControlDataW + hv_prim_pkg::secded_check_bits(
-        ControlDataW
-    );
-
-    // The control fields are one codeword, and each record codeword fills one column of the record
-    // macros
-    if (CONTROL_CODEWORDS != 1) begin : g_control_check
-      $error("hv_stage: the control fields are one codeword, not %0d", CONTROL_CODEWORDS);
-    end
-
-    if (RecordCodeW != RECORD_COLUMN_W) begin : g_column_check
-      $error(
-          "hv_stage: a record codeword of %0d data bits is not %0d bits",
-          RECORD_DATA_W,
-          RECORD_COLUMN_W
-      );
-    end
-
-    // Encode, and flip the armed bits, into the write registers
-    logic [RecordPaddedW-1:0] record_padded;
-    logic [RECORD_CODEWORDS-1:0][RECORD_COLUMN_W-1:0] record_code;
-    logic [RECORD_CODEWORDS-1:0][RECORD_COLUMN_W-1:0] record_write_q;
-    control_word_t entry_control;
-    logic [ControlCodeW-1:0] control_code;
-    logic [ControlCodeW-1:0] control_write_q;
-    logic record_inject_q;
-
-    assign record_padded = RecordPaddedW'(kept_check);
-
-    for (genvar codeword = 0; codeword < RECORD_CODEWORDS; codeword++) begin : g_encode
-      hv_secded_encode #(
-          .DATA_W(RECORD_DATA_W)
-      ) encode (
-          .data(record_padded[RECORD_DATA_W*codeword+:RECORD_DATA_W]),
-          .codeword(record_code[codeword])
-      );
-    end
-
-    assign entry_control = '{
-            ecc: step_q[STEP_CHECK].ecc,
-            marker_tag: step_q[STEP_CHECK].marker_tag,
-            marker: step_q[STEP_CHECK].marker,
-            tag: step_q[STEP_CHECK].tag
-        };
-
-    hv_secded_encode #(
-        .DATA_W(ControlDataW)
-    ) encode_control (
-        .data(entry_control),
-        .codeword(control_code)
-    );
-
-    assign record_inject_taken = advance && inject_pending && step_q[STEP_CHECK].tag.valid &&
-        inject_q.memory inside {ECC_RECORD, ECC_CONTROL};
-
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        for (int codeword = 0; codeword < RECORD_CODEWORDS; codeword++) begin
-          record_write_q[codeword] <= record_code[codeword] ^ (record_inject_taken &&
-              inject_q.memory == ECC_RECORD && inject_q.bank == ECC_BANK_W'(codeword) ?
-              inject_flip[RECORD_COLUMN_W-1:0] : '0);
-        end
-        control_write_q <= control_code ^ (record_inject_taken &&
-            inject_q.memory == ECC_CONTROL ? inject_flip[ControlCodeW-1:0] : '0);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        record_inject_q <= 1'b0;
-      end else if (advance) begin
-        record_inject_q <= record_inject_taken;
-      end
-    end
-
-    assign record_inject_written = advance && record_inject_q;
-
-    // Written one step after the check, read one step before the window's read step
-    logic [RecordStoredW-1:0] record_read;
-    logic [ ControlCodeW-1:0] control_read;
-
-    hv_ram_1r1w #(
-        .DEPTH(WINDOW),
-        .WIDTH(RecordStoredW),
-        .MACRO_COLUMN_W(RECORD_COLUMN_W)
-    ) record_memory (
-        .clk(clk),
-        .rst_n(rst_n),
-        .write_enable(advance && step_q[STEP_CHECK+1].occupied),
-        .write_address(step_q[STEP_CHECK+1].slot_address),
-        .write_data(record_write_q),
-        .read_enable(advance),
-        .read_address(entry_address),
-        .read_data(record_read)
-    );
-
-    hv_ram_1r1w #(
-        .DEPTH(WINDOW),
-        .WIDTH(ControlCodeW)
-    ) control_memory (
-        .clk(clk),
-        .rst_n(rst_n),
-        .write_enable(advance && step_q[STEP_CHECK+1].occupied),
-        .write_address(step_q[STEP_CHECK+1].slot_address),
-        .write_data(control_write_q),
-        .read_enable(advance),
-        .read_address(entry_address),
-        .read_data(control_read)
-    );
-
-    // Correction of the read data, registered for the read step
-    logic [RECORD_CODEWORDS-1:0][RECORD_DATA_W-1:0] record_data;
-    logic [RECORD_CODEWORDS-1:0] record_corrected;
-    logic [RECORD_CODEWORDS-1:0] record_uncorrectable;
-    control_word_t control_data;
-    logic control_corrected;
-    logic control_uncorrectable;
-
-    for (genvar codeword = 0; codeword < RECORD_CODEWORDS; codeword++) begin : g_decode
-      hv_secded_decode #(
-          .DATA_W(RECORD_DATA_W)
-      ) decode (
-          .codeword(record_read[RECORD_COLUMN_W*codeword+:RECORD_COLUMN_W]),
-          .data(record_data[codeword]),
-          .corrected(record_corrected[codeword]),
-          .uncorrectable(record_uncorrectable[codeword])
-      );
-    end
-
-    hv_secded_decode #(
-        .DATA_W(ControlDataW)
-    ) decode_control (
-        .codeword(control_read),
-        .data(control_data),
-        .corrected(control_corrected),
-        .uncorrectable(control_uncorrectable)
-    );
-
-    logic [RecordPaddedW-1:0] record_data_flat;
-    check_record_t exit_check_q;
-    control_word_t exit_control_q;
-
-    assign record_data_flat = record_data;
-
-    if (RecordPaddedW > $bits(check_record_t)) begin : g_padding
-      logic unused_padding;
-
-      assign unused_padding = ^record_data_flat[RecordPaddedW-1:$bits(check_record_t)];
-    end
-    ecc_flags_t record_flags_q;
-    ecc_flags_t control_flags_q;
-
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        exit_check_q   <= record_data_flat[$bits(check_record_t)-1:0];
-        exit_control_q <= control_data;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        record_flags_q  <= '0;
-        control_flags_q <= '0;
-      end else if (advance) begin
-        record_flags_q  <= '{uncorrectable: |record_uncorrectable, corrected: |record_corrected};
-        control_flags_q <= '{uncorrectable: control_uncorrectable, corrected: control_corrected};
-      end
-    end
-
-    assign exit_word = '{
-            tag: exit_control_q.tag,
-            marker: exit_control_q.marker,
-            marker_tag: exit_control_q.marker_tag,
-            check: exit_check_q
-        };
-    assign stored_flags = exit_control_q.ecc;
-    assign record_flags = record_has_reader ? record_flags_q : '0;
-    assign control_flags = control_flags_q;
-
-    // Counted in the report cycle, which follows the advance that read the slot now in step 1
-    logic record_counted;
-    logic control_counted;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        report <= 1'b0;
-      end else begin
-        report <= advance;
-      end
-    end
-
-    assign control_counted = report && step_q[STEP_READ-1].live;
-    assign record_counted = control_counted && record_has_reader;
-    assign record_counted_corrected = record_counted ? record_corrected : '0;
-    assign record_counted_uncorrectable = record_counted ? record_uncorrectable : '0;
-    assign control_counted_corrected = control_counted && control_corrected;
-    assign control_counted_uncorrectable = control_counted && control_uncorrectable;
-  end else begin : g_record
-    exit_word_t entry_word;
-
-    assign entry_word = '{
-            tag: step_q[STEP_CHECK].tag,
-            marker: step_q[STEP_CHECK].marker,
-            marker_tag: step_q[STEP_CHECK].marker_tag,
-            check: kept_check
-        };
-
-    hv_ram_1r1w #(
-        .DEPTH(WINDOW),
-        .WIDTH($bits(exit_word_t))
-    ) record_memory (
-        .clk(clk),
-        .rst_n(rst_n),
-        .write_enable(advance && step_q[STEP_CHECK].occupied),
-        .write_address(step_q[STEP_CHECK].slot_address),
-        .write_data(entry_word),
-        .read_enable(advance),
-        .read_address(step_q[STEP_READ-1].slot_address),
-        .read_data(exit_word)
-    );
-
-    assign stored_flags = '0;
-    assign record_flags = '0;
-    assign control_flags = '0;
-    assign report = 1'b0;
-    assign record_counted_corrected = '0;
-    assign record_counted_uncorrectable = '0;
-    assign control_counted_corrected = 1'b0;
-    assign control_counted_uncorrectable = 1'b0;
-    assign record_inject_taken = 1'b0;
-    assign record_inject_written = 1'b0;
-  end
+  hv_record_store #(
+      .ECC_EN(ECC_EN)
+  ) record_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .check_occupied(step_q[STEP_CHECK].occupied),
+      .check_address(step_q[STEP_CHECK].slot_address),
+      .check_tag(step_q[STEP_CHECK].tag),
+      .check_marker(step_q[STEP_CHECK].marker),
+      .check_marker_tag(step_q[STEP_CHECK].marker_tag),
+      .check_ecc(step_q[STEP_CHECK].ecc),
+      .check_record(kept_check),
+      .code_occupied(step_q[STEP_CHECK+1].occupied),
+      .code_address(step_q[STEP_CHECK+1].slot_address),
+      .entry_address(entry_address),
+      .exit_address(step_q[STEP_READ-1].slot_address),
+      .exit_live(step_q[STEP_READ-1].live),
+      .record_has_reader(record_has_reader),
+      .exit_tag(exit_tag),
+      .exit_marker(exit_marker_flag),
+      .exit_marker_tag(exit_marker_tag),
+      .exit_check(exit_check),
+      .inject(injection.record),
+      .found(record_found.store)
+  );
 
   // Injection and events
-  if (ECC_EN) begin : g_ecc
-    logic inject_armed;
-    logic inject_claimed;
-
-    // Latched on the arm pulse until the write that took it is done, so the flip mask stays put
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        inject_armed <= 1'b0;
-        inject_claimed <= 1'b0;
-        inject_applied <= 1'b0;
-        inject_q <= '0;
-      end else begin
-        inject_applied <= window_inject_written || record_inject_written;
-        if (window_inject_taken || record_inject_taken) begin
-          inject_claimed <= 1'b1;
-        end
-        if (inject_applied) begin
-          inject_armed   <= 1'b0;
-          inject_claimed <= 1'b0;
-        end
-        if (inject_arm && (!inject_armed || inject_applied)) begin
-          inject_armed <= 1'b1;
-          inject_q <= inject;
-        end
-      end
-    end
-
-    assign inject_pending = inject_armed && !inject_claimed;
-
-    // The chain has already picked the stage
-    logic unused_stage;
-
-    assign unused_stage = ^inject_q.stage;
-
-    always_comb begin
-      for (int position = 0; position < FLIP_W; position++) begin
-        inject_flip[position] = inject_q.first_bit == ECC_BIT_W'(position) ||
-            (inject_q.double_flip && inject_q.second_bit == ECC_BIT_W'(position));
-      end
-    end
-
-    // Record and control reads of the report cycle, one cycle behind the window's
-    logic record_corrected_q;
-    logic [RECORD_CODEWORDS-1:0] record_uncorrectable_q;
-    logic control_corrected_q;
-    logic control_uncorrectable_q;
-    slot_address_t report_address_q;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        record_corrected_q <= 1'b0;
-        record_uncorrectable_q <= '0;
-        control_corrected_q <= 1'b0;
-        control_uncorrectable_q <= 1'b0;
-        report_address_q <= '0;
-      end else begin
-        record_corrected_q <= |record_counted_corrected;
-        record_uncorrectable_q <= record_counted_uncorrectable;
-        control_corrected_q <= control_counted_corrected;
-        control_uncorrectable_q <= control_counted_uncorrectable;
-        report_address_q <= report ? step_q[STEP_READ-1].slot_address : '0;
-      end
-    end
-
-    // One event per advance, placed at the control word, else the lowest record codeword, else
-    // the lowest window bank
-    ecc_event_t event_next;
-
-    always_comb begin
-      event_next = '0;
-      event_next.corrected = window_corrected || record_corrected_q || control_corrected_q;
-      event_next.uncorrectable = window_uncorrectable || |record_uncorrectable_q ||
-          control_uncorrectable_q;
-      event_next.fatal = control_uncorrectable_q;
-      if (control_uncorrectable_q) begin
-        event_next.memory  = ECC_CONTROL;
-        event_next.address = ECC_ADDRESS_W'(report_address_q);
-      end else if (|record_uncorrectable_q) begin
-        event_next.memory = ECC_RECORD;
-        for (int codeword = RECORD_CODEWORDS - 1; codeword >= 0; codeword--) begin
-          if (record_uncorrectable_q[codeword]) begin
-            event_next.bank = ECC_BANK_W'(codeword);
-          end
-        end
-        event_next.address = ECC_ADDRESS_W'(report_address_q);
-      end else if (window_uncorrectable) begin
-        event_next.memory  = ECC_WINDOW;
-        event_next.bank    = window_bank;
-        event_next.address = ECC_ADDRESS_W'(window_word);
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        ecc_event <= '0;
-      end else begin
-        ecc_event <= event_next;
-      end
-    end
-
-    // The slot leaves with its stored flags and what its exit reads found
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        out_ecc <= '0;
-      end else if (advance) begin
-        out_ecc <= step_q[STEP_READ].live ?
-            stored_flags | control_flags | record_flags | window_exit_flags : '0;
-      end
-    end
-  end else begin : g_plain
-    logic unused_ecc;
-
-    assign unused_ecc = ^{
-            in_ecc,
-            record_has_reader,
-            inject_arm,
-            inject,
-            window_tap_flags,
-            window_exit_flags,
-            window_corrected,
-            window_uncorrectable,
-            window_bank,
-            window_word,
-            window_inject_taken,
-            window_inject_written,
-            stored_flags,
-            record_flags,
-            control_flags,
-            report,
-            record_counted_corrected,
-            record_counted_uncorrectable,
-            control_counted_corrected,
-            control_counted_uncorrectable,
-            record_inject_taken,
-            record_inject_written,
-            inject_q
-        };
-    assign inject_pending = 1'b0;
-    assign inject_q = '0;
-    assign inject_flip = '0;
-    assign out_ecc = '0;
-    assign inject_applied = 1'b0;
-    assign ecc_event = '0;
-  end
+  hv_stage_ecc #(
+      .ECC_EN(ECC_EN)
+  ) ecc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .inject_arm(inject_arm),
+      .inject(inject),
+      .inject_applied(inject_applied),
+      .memories(injection.latch),
+      .window_exit_flags(window_exit_flags),
+      .window_corrected(window_corrected),
+      .window_uncorrectable(window_uncorrectable),
+      .window_bank(window_bank),
+      .window_word(window_word),
+      .record_found(record_found.events),
+      .exit_live(step_q[STEP_READ].live),
+      .report_address(step_q[STEP_READ-1].slot_address),
+      .out_ecc(out_ecc),
+      .ecc_event(ecc_event)
+  );
 
   // Exit
   logic exit_marker;
   frame_record_t marker_record;
 
-  assign exit_marker = step_q[STEP_READ].live && exit_word.marker;
+  assign exit_marker = step_q[STEP_READ].live && exit_marker_flag;
 
   always_comb begin
     marker_record = '0;
     marker_record.error = 1'b1;
-    marker_record.tag = exit_word.marker_tag;
+    marker_record.tag = exit_marker_tag;
   end
 
   always_ff @(posedge clk) begin
@@ -900,7 +536,7 @@ module hv_stage
       out_tag <= '0;
       out_record_valid <= 1'b0;
     end else if (advance) begin
-      out_tag <= step_q[STEP_READ].live ? exit_word.tag : '0;
+      out_tag <= step_q[STEP_READ].live ? exit_tag : '0;
       out_record_valid <= record_depart || exit_marker;
     end
   end
@@ -908,7 +544,7 @@ module hv_stage
   always_ff @(posedge clk) begin
     if (advance) begin
       out_posterior <= exit_posterior;
-      out_check <= exit_word.check;
+      out_check <= exit_check;
       out_record <= exit_marker ? marker_record : departing_record;
     end
   end

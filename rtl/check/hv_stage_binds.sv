@@ -31,13 +31,13 @@ bind hv_stage hv_stage_checker stage_checker (
     .out_record(out_record)
 );
 
-bind hv_stage hv_stage_ecc_checker #(
+bind hv_stage_ecc hv_stage_ecc_checker #(
     .ECC_EN(ECC_EN)
 ) ecc_checker (
     .clk(clk),
     .rst_n(rst_n),
     .advance(advance),
-    .exit_live(step_q[STEP_READ].live),
+    .exit_live(exit_live),
     .out_ecc(out_ecc),
     .inject_arm(inject_arm),
     .inject_applied(inject_applied),

@@ -1,4 +1,4 @@
-// Assertions bound to hv_stage on its ECC ports
+// Assertions bound to hv_stage_ecc on its ports
 module hv_stage_ecc_checker
   import hv_pkg::*;
   import hv_stage_pkg::*;
