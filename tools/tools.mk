@@ -87,6 +87,27 @@ cd $(4) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || { tail -n 20 eqche
 @grep -h 'Verdict' $(4)/eqcheck.log | sed 's/.*Verdict: //' | cut -c1-60
 endef
 
+# A netlist against an earlier netlist of the same unit at the same size, register by register
+# (mode strict), for a change that should leave the logic as it was. Registers may be renamed. The
+# inputs are copied one folder down, as for equiv_run.
+# $(call equiv_netlists_run,TOP,EARLIER_NETLIST,NETLIST,OUTPUT)
+define equiv_netlists_run
+@rm -rf $(4) && mkdir -p $(4)/in
+@cp $(2) $(4)/in/earlier.v && cp $(3) $(4)/in/netlist.v
+@{ echo "input_paths:"; \
+  echo "  - 'in/earlier.v'"; \
+  echo "  - 'in/netlist.v'"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  printf "liberty_files: [%s]\n" "$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')"; \
+  echo "mode: strict"; \
+  echo "clock: ['clk']"; \
+  echo "threads: $(JOBS)"; \
+  echo "budget_wall_s: 3600"; } > $(4)/job.yaml
+cd $(4) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || { tail -n 20 eqcheck.log; exit 1; }
+@grep -h 'Verdict' $(4)/eqcheck.log | sed 's/.*Verdict: //' | cut -c1-60
+endef
+
 # A synthesized netlist in the simulator: four-state from unknown values, with the cell models'
 # specify blocks and timing checks off
 # $(call netlist_sim_run,SOURCES,TOP,SEED)
