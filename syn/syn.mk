@@ -155,6 +155,17 @@ $(foreach unit,$(SYN_UNITS),$(eval $(call pnr_build,$(unit))))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix equiv-,$(PNR_UNITS))
 
+# A unit's netlist of this tree against an earlier netlist of the same unit and size, named by
+# EARLIER, for a change that should leave the logic as it was
+define earlier_build
+.PHONY: equiv-earlier-$(1)$(2)
+equiv-earlier-$(1)$(2): $(SYN_BUILD)/$(3)/$(2)/$(2).v
+	@test -f "$(EARLIER)" || { echo "EARLIER must name an earlier netlist of $(2) at the $(3) size"; exit 1; }
+	$$(call equiv_netlists_run,$(2),$(EARLIER),$$<,$(SYN_BUILD)/equiv_earlier/$(3)/$(2))
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call earlier_build,,$(unit),full)))
+$(foreach unit,$(SYN_UNITS),$(eval $(call earlier_build,layout-,$(unit),layout)))
+
 # Gate-level simulation of the layout build. The top's netlist leaves the stages out, and every
 # stage instance takes the one stage netlist of synth-layout-hv_stage.
 GATE_BUILD := $(SYN_BUILD)/gate
