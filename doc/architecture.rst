@@ -136,6 +136,42 @@ freed once that has happened and the frame's last write-back is done. A record
 thus lives max(N + 8, W) advances, and four entries are enough for frames of
 32 slots or more.
 
+Units of the stage
+~~~~~~~~~~~~~~~~~~
+
+``hv_stage`` holds the step pipeline of slot control, the rows' registers and
+the exit, and instantiates these units.
+
+======================  =========================================================
+Unit                    Contents
+======================  =========================================================
+``hv_record_queue``     the frame records and their gating marks
+``hv_window_mem``       the posterior window, with ``hv_window_taps`` for the
+                        bank addresses of the read and write taps
+``hv_shift_net``        the rotation of one row into check order and back,
+                        two per row
+``hv_check_expand``     the old check-to-variable messages of one row
+``hv_vn_update``        the v2c messages and the posterior update of one row
+``hv_cn_array``         the check nodes of one row
+``hv_forced_mask``      the forced positions of the tap slots
+``hv_settle``           the verdict on each processed frame
+``hv_record_store``     the check records and control fields until the slot
+                        exits, with their codewords under ECC
+``hv_stage_ecc``        the injection latch, the ECC event of each advance and
+                        the flags of the leaving slot
+======================  =========================================================
+
+The record store and ``hv_stage_ecc`` meet through two interfaces, because the
+stage only passes their signals on. ``hv_inject_if`` carries the latched
+injection to the window and the record store and brings back when each took
+and wrote it. ``hv_record_found_if`` carries what the record and control reads
+found, both the flags of the leaving slot and the counted reads of the report
+cycle. The window keeps its flat ports, and the stage wires them to the
+injection interface. Splitting these two units out of the stage left its
+netlist as it was but for register names. ``make synth-hv_stage`` gives the
+same 747,002 cells, 128,171.2 um2 and +161 ps before and after, and
+``make equiv-earlier-hv_stage`` proves the two netlists equal.
+
 Window memory
 -------------
 
@@ -187,9 +223,9 @@ the plain data was.
 
 The check record of 1,584 bits is cut into 28 codewords, the last padded with
 zeros. Each is stored as 64 bits and so fills exactly one column of the
-128 x 64 register file that the RAM wrapper picks, which the stage checks when
-it is elaborated. That is 28 macros per stage instead of 26 (16 of 64 x 64
-instead of 15 in the layout build). The control fields moved out of that memory
+128 x 64 register file that the RAM wrapper picks, which the record store
+checks when it is elaborated. That is 28 macros per stage instead of 26 (16 of
+64 x 64 instead of 15 in the layout build). The control fields moved out of that memory
 into a flop memory of their own, because with them the record would need a
 29th macro. Both memories are encoded at STEP_CHECK and written one advance
 later. They are read one advance earlier than before, with the exit slot's
@@ -211,9 +247,9 @@ it carries, unknown in a four-state simulation, would give unknown flags.
 
 The event of an advance is formed from the read registers in the cycle after
 it. The window finds the first uncorrectable bank of each part in that cycle
-and the first part in the next, where the stage adds the control and record
-reads with their priority and registers ``ecc_event``, three cycles after the
-advance.
+and the first part in the next, where ``hv_stage_ecc`` adds the control and
+record reads with their priority and registers ``ecc_event``, three cycles after
+the advance.
 
 An injection is latched on ``inject_arm``. The window looks for the first write
 of the chosen bank that holds a frame slot when it selects its write sources,

@@ -240,8 +240,6 @@ Known issues, none of which corrupts data or hangs the block (details in
   before window memory ECC on the encoder's K select into its rotators, +362 ps
   with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
   copies of that register.
-- `rtl/hv_stage.sv` holds about 750 lines of logic with ECC and stage gating, past the house
-  guide of about 600.
 - The SECDED encoder and decoder each build the same table of Hamming
   positions.
 - The layout build cannot have a frame with N ≤ m_s (memory at most 31, frames
