@@ -14,6 +14,19 @@ frames of 32 to 4,096 slots.
                                                                           └─► soft_out
 ```
 
+A companion top level, `hv_fec_bond`, holds two of these decoders and encoders
+in lockstep for an 80 Gb/s-class link (specification in `doc/bond.rst`):
+
+```
+ APB4 (14 bits) ──► hv_bond_apb ─┬─► u_lane0, u_lane1 (broadcast, lane 0, lane 1 windows)
+                                 └─► hv_bond_regs ◄── hv_bond_lockstep
+ dec_desc, enc_desc ──► hv_bond_fork ──► u_lane0, u_lane1
+ llr0 ──► hv_bond_llr_lane ─┐
+ llr1 ──► hv_bond_llr_lane ─┴─► hv_bond_join ──► u_lane0, u_lane1 ──► dec_out, soft_out (256, 1024 bits)
+ enc_in (256 bits) ──► u_lane0 (127:0), u_lane1 (255:128)
+ u_lane0 ──► hv_bond_enc_out ──► enc_out0        u_lane1 ──► hv_bond_enc_out ──► enc_out1
+```
+
 ## Features
 
 - Eight profiles per table bank, loaded over APB4 and double-buffered; a
@@ -47,6 +60,17 @@ frames of 32 to 4,096 slots.
   registers, the frame status gives the number of stages that ran, a counter
   adds the stages skipped, and a skipped frame's soft values are ±7. A profile
   with GATE clear decodes exactly as before.
+- Bonded block: `hv_fec_bond` carries pairs of frames, one per lane, on two
+  unchanged instances in cycle-exact lockstep, 92.16 Gb/s coded. One descriptor
+  and one 256-bit information stream per direction serve both lanes, and each
+  lane keeps its own LLR and coded-slot streams. Each LLR lane is framed to the
+  pair's N in the shell (an early tlast is padded, a late or missing one
+  dropped), so one lane's framing error never costs the other a frame. Deskew
+  and coded-output FIFOs let one lane run up to 64 slots ahead or one mapper
+  stall 64 cycles alone. An APB bridge reaches both instances in the same cycle
+  through a broadcast window and two lane windows, shell registers report a
+  lockstep fault and each lane's framing errors, and the shell compares the
+  two instances' handshakes in every cycle.
 - Build options: encoder, statistics counters, shortening, soft output, window
   memory ECC (all present by default). A layout build (`+define+HV_LAYOUT`)
   uses 48 symbols per slot and a maximum memory of 31.
@@ -54,12 +78,13 @@ frames of 32 to 4,096 slots.
 ## Layout
 
 ```
-rtl/        design, file lists (hv_fec.f full build, hv_fec_layout.f layout build)
+rtl/        design, file lists (hv_fec.f full build, hv_fec_layout.f layout build,
+            hv_fec_bond.f and hv_fec_bond_layout.f the bonded block)
 rtl/prim/   RAM wrapper, FIFO, skid buffer, macro simulation models
 rtl/check/  bound assertion checkers
 dv/         reference model, profile builder, testbenches, test inputs
-doc/        interface specification, architecture, design review
-sw/         register header
+doc/        interface specification, bonded block, architecture, design review
+sw/         register headers of the block and of the bonded block's shell
 tools/      everything specific to the team's synthesis, simulation, layout and
             equivalence tools, and which tool runs each step
 ```
