@@ -125,6 +125,7 @@ bool run(const std::string &cases_directory) {
       {"regular digests", test_regular_digests},
       {"settling", [](Checker &c, const std::vector<TestProfile> &) { test_settling(c); }},
       {"gating", test_gating},
+      {"bond", [](Checker &c, const std::vector<TestProfile> &) { test_bond(c); }},
   };
   for (const Group &group : groups) {
     int passed = checker.passed();

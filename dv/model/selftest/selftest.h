@@ -77,6 +77,7 @@ void test_reference_stage(Checker &checker, const std::vector<TestProfile> &prof
 void test_regular_digests(Checker &checker, const std::vector<TestProfile> &profiles);
 void test_settling(Checker &checker);
 void test_gating(Checker &checker, const std::vector<TestProfile> &profiles);
+void test_bond(Checker &checker);
 
 }  // namespace selftest
 }  // namespace hv
