@@ -1,0 +1,500 @@
+// Test sequences of the bonded block, selected by +test=NAME
+class tb_bond_tests;
+  protected virtual tb_fec_if lane0;
+  protected virtual tb_fec_if lane1;
+  protected virtual tb_bond_if bond;
+  protected tb_random random;
+  tb_bond_env env;
+  string name;
+  int frames;
+  int longest;
+  int reset_cycles;
+
+  // Options of the block, set by tb_bond_top from its parameters
+  bit has_encoder = 1'b1;
+  bit has_statistics = 1'b1;
+  bit has_shortening = 1'b1;
+  bit has_soft = 1'b1;
+  bit has_ecc = 1'b1;
+
+  function new(virtual tb_fec_if lane0, virtual tb_fec_if lane1, virtual tb_bond_if bond);
+    this.lane0 = lane0;
+    this.lane1 = lane1;
+    this.bond  = bond;
+  endfunction
+
+  task run();
+    longint unsigned seed;
+    string profiles;
+    bit known;
+    seed = 1;
+    if (!$value$plusargs("test=%s", name)) name = "";
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("profiles=%s", profiles)) profiles = "";
+    if (!$value$plusargs("frames=%d", frames)) frames = 0;
+    if (!$value$plusargs("longest=%d", longest)) longest = 0;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
+    $display("test %s, seed %0d", name, seed);
+
+    env = new(lane0, lane1, bond, seed);
+    env.shared.has_encoder = has_encoder;
+    env.shared.has_statistics = has_statistics;
+    env.shared.has_shortening = has_shortening;
+    env.shared.has_soft = has_soft;
+    env.shared.has_ecc = has_ecc;
+    $display("options: encoder %0b, statistics %0b, shortening %0b, soft output %0b, ECC %0b",
+             has_encoder, has_statistics, has_shortening, has_soft, has_ecc);
+    if (longest >= 200) env.longest_frame = longest;
+    random = env.random.split();
+    if (!env.load_images(profiles)) begin
+      env.report();
+      return;
+    end
+    env.start(reset_cycles);
+
+    case (name)
+      "random": test_random();
+      "skew": test_skew();
+      "framing": test_framing();
+      "invalid": test_invalid();
+      "latency": test_latency();
+      "throughput": test_throughput();
+      default: begin
+        run_more(name, known);
+        if (!known) begin
+          env.shared.error($sformatf("unknown test '%s'", name));
+          env.report();
+          return;
+        end
+      end
+    endcase
+    env.finish();
+  endtask
+
+  // Tests of a derived class
+  virtual task run_more(string test, output bit known);
+    known = 1'b0;
+  endtask
+
+  // Helpers
+
+  // Each stream end gets its own stall rate, up to percent, and each coded lane its own
+  function void random_stalls(int unsigned percent, int unsigned longest);
+    env.dec_desc.stall.set(random.below(percent + 1), random.between(1, longest));
+    env.enc_desc.stall.set(random.below(percent + 1), random.between(1, longest));
+    foreach (env.lane_llr[lane])
+    env.llr_stall(lane, random.below(percent + 1), random.between(1, longest));
+    env.enc_in_stall(random.below(percent + 1), random.between(1, longest));
+    env.dec_out_stall(random.below(percent + 1), random.between(1, longest));
+    env.soft_out_stall(random.below(percent + 1), random.between(1, longest));
+
+    // A coded lane now and then stalls past the slack of its output FIFO
+    foreach (env.lane_enc_out[lane])
+    env.enc_out_stall(lane, random.below(percent + 1), random.chance(25) ? random.between(
+                      ENC_OUT_SLACK - 8, ENC_OUT_SLACK + 24) : random.between(1, longest));
+  endfunction
+
+  function int enabled_profile(int skip = -1);
+    int choices[$];
+    for (int p = 0; p < PROFILES; p++) begin
+      if (p != skip && tb_profile_enabled(env.shared.active_bank, p) != 0) choices.push_back(p);
+    end
+    return choices.size() == 0 ? -1 : choices[random.below(choices.size())];
+  endfunction
+
+  // A pair of a valid descriptor with the given framing cases
+  function tb_bond_pair good_pair(int profile = -1, size_e size = SIZE_BEATS,
+                                  shape_e shape0 = SHAPE_NORMAL, int arg0 = 0,
+                                  shape_e shape1 = SHAPE_NORMAL, int arg1 = 0);
+    int length;
+    int shorten;
+    real ebn0;
+    channel_e channel;
+    if (profile < 0) profile = enabled_profile();
+    env.frame_size(profile, size, length, shorten);
+    channel = env.random_channel(ebn0);
+    return env.make_pair(profile, length, shorten, channel, ebn0, shape0, arg0, shape1, arg1);
+  endfunction
+
+  task wait_queue_below(int limit);
+    while (env.lane_llr[0].waiting() >= limit || env.lane_llr[1].waiting() >= limit ||
+           env.lane_info[0].waiting() >= limit)
+      env.cycles(1);
+  endtask
+
+  task decoder_pairs(int count, int error_percent);
+    tb_bond_pair pair;
+    int made = 0;
+    while (made < count) begin
+      wait_queue_below(4);
+      pair = env.random_pair(env.random_size(), error_percent);
+      if (pair == null) begin
+        env.cycles(8);
+        continue;
+      end
+      env.submit_pair(pair);
+      made++;
+      env.cycles(random.below(150));
+    end
+  endtask
+
+  task encoder_pairs(int count, int error_percent);
+    tb_bond_pair pair;
+    int made = 0;
+    while (made < count) begin
+      wait_queue_below(4);
+      pair = env.random_enc_pair(env.random_size(), error_percent);
+      if (pair == null) begin
+        env.cycles(8);
+        continue;
+      end
+      env.submit_enc_pair(pair);
+      made++;
+      env.cycles(random.below(150));
+    end
+  endtask
+
+  // Random pairs
+
+  // Rounds of decoder and encoder pairs with changing stalls on every stream, each coded lane
+  // stalling on its own, and a random skew between the LLR lanes at the start of each round.
+  // A few pairs have an invalid descriptor or a framing error on one lane or both.
+  task test_random();
+    int entries[PROFILES];
+    int rounds = frames == 0 ? 4 : frames;
+    int skew;
+    int ahead;
+    env.choose_mixed_entries(PROFILES - 1, entries);
+    env.load_bank(entries);
+    env.commit();
+    for (int round = 0; round < rounds; round++) begin
+      random_stalls(40, 8);
+      skew = random.chance(30) ? random.between(DESKEW_SLACK - 4, 3 * DESKEW_SLACK) :
+          random.below(DESKEW_SLACK);
+      ahead = random.below(LANES);
+      $display("cycle %0d: round %0d, lane %0d starts %0d cycles ahead", lane0.cycle, round, ahead,
+               skew);
+      env.pause_lanes(1'b1);
+      fork
+        decoder_pairs(5, 20);
+        encoder_pairs(5, 20);
+        begin
+          env.cycles(random.below(100));
+          env.skew_lanes(ahead, skew);
+        end
+      join
+      env.drain();
+    end
+  endtask
+
+  // Fixed skews
+
+  // Pairs queued on both lanes, the lane ahead started the given number of cycles before the
+  // other, both continuous and both outputs ready. With 64 slots of skew or fewer the lane ahead
+  // never sees tready low, with 65 or more it does, and the lane behind never does.
+  task test_skew();
+    int skews[5] = '{0, 1, DESKEW_SLACK, DESKEW_SLACK + 1, 1000};
+    int ahead;
+    bit held_expected;
+    env.setup_tables(PROFILES - 1);
+    env.all_stalls(0, 1);
+    env.pairs.latency_check = 1'b1;
+    foreach (skews[n]) begin
+      ahead = n % LANES;
+      env.pause_lanes(1'b1);
+      for (int p = 0; p < 4; p++) env.submit_pair(good_pair(-1, SIZE_LONG));
+      env.cycles(64);
+      env.clear_llr_held();
+      env.skew_lanes(ahead, skews[n]);
+      env.drain();
+      held_expected = skews[n] > DESKEW_SLACK;
+      $display(
+          "skew %0d slots, lane %0d ahead: cycles with tready low while offering, lane 0 %0d, lane 1 %0d",
+          skews[n], ahead, env.llr_held[0], env.llr_held[1]);
+      if ((env.llr_held[ahead] > 0) != held_expected)
+        env.shared.error($sformatf(
+                         "skew %0d: lane %0d ahead saw tready low in %0d cycles, expected %s",
+                         skews[n],
+                         ahead,
+                         env.llr_held[ahead],
+                         held_expected ? "some" : "none"
+                         ));
+      if (env.llr_held[1-ahead] > 0)
+        env.shared.error($sformatf(
+                         "skew %0d: lane %0d behind saw tready low in %0d cycles",
+                         skews[n],
+                         1 - ahead,
+                         env.llr_held[1-ahead]
+                         ));
+    end
+    env.pairs.latency_check = 1'b0;
+  endtask
+
+  // Framing errors
+
+  // Early, late and missing tlast on lane 0, on lane 1 and on both, at the boundaries of each
+  // case, every one followed by a good pair. Missing means no tlast on slot N - 1 and a lone slot
+  // with tlast after a pause. Counters and interrupts are checked after each group.
+  task test_framing();
+    int length;
+    int shorten;
+    int profile;
+    env.setup_tables(PROFILES - 1);
+    random_stalls(20, 4);
+    for (int lanes = 1; lanes <= 3; lanes++) begin
+      $display("cycle %0d: framing errors on %s", lane0.cycle,
+               lanes == 3 ? "both lanes" : $sformatf("lane %0d", lanes - 1));
+      framing_pair(lanes, SHAPE_EARLY, 0);
+      framing_pair(lanes, SHAPE_EARLY, -2);
+      framing_pair(lanes, SHAPE_EARLY, -3);
+      framing_pair(lanes, SHAPE_MISSING, 1);
+      framing_pair(lanes, SHAPE_MISSING, DESKEW_SLACK + 6);
+      missing_pair(lanes);
+      env.drain();
+      env.check_counters();
+    end
+
+    // Both kinds at once, and the shortest frame
+    profile = enabled_profile();
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    env.submit_pair(env.make_pair(
+                    profile,
+                    length,
+                    shorten,
+                    CHANNEL_NOISELESS,
+                    0.0,
+                    SHAPE_EARLY,
+                    random.between(
+                        1, length - 3
+                    ),
+                    SHAPE_MISSING,
+                    2
+                    ));
+    env.submit_pair(good_pair());
+    env.submit_pair(env.make_pair(
+                    profile,
+                    length,
+                    shorten,
+                    CHANNEL_AWGN,
+                    3.0,
+                    SHAPE_MISSING,
+                    3,
+                    SHAPE_EARLY,
+                    random.between(
+                        1, length - 3)
+                    ));
+    env.submit_pair(good_pair());
+    env.frame_size(profile, SIZE_ONE_BEAT, length, shorten);
+    if (length == MIN_FRAME)
+      env.submit_pair(env.make_pair(
+                      profile,
+                      length,
+                      shorten,
+                      CHANNEL_NOISELESS,
+                      0.0,
+                      SHAPE_EARLY,
+                      MIN_FRAME - 2,
+                      SHAPE_EARLY,
+                      0
+                      ));
+    env.submit_pair(good_pair());
+  endtask
+
+  // One pair with the case on the lanes of the mask, the other lane framed; a negative early
+  // argument counts from N
+  protected task framing_pair(int lanes, shape_e shape, int arg);
+    int length;
+    int shorten;
+    int profile;
+    shape_e shapes[LANES];
+    int args[LANES];
+    profile = enabled_profile();
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    foreach (shapes[lane]) begin
+      shapes[lane] = lanes[lane] ? shape : SHAPE_NORMAL;
+      args[lane]   = !lanes[lane] ? 0 : arg < 0 ? length + arg : arg;
+    end
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_AWGN, 3.5, shapes[0], args[0], shapes[1], args[1]));
+    env.submit_pair(good_pair());
+    wait_queue_below(4);
+  endtask
+
+  // No tlast on slot N - 1: the lane pauses after it, and then sends a lone slot with tlast
+  protected task missing_pair(int lanes);
+    tb_bond_pair pair;
+    pair = good_pair(
+        -1,
+        SIZE_BEATS,
+        lanes[0] ? SHAPE_MISSING : SHAPE_NORMAL,
+        1,
+        lanes[1] ? SHAPE_MISSING : SHAPE_NORMAL,
+        1
+    );
+    foreach (pair.dec[lane])
+      if (lanes[lane]) env.lane_llr[lane].hold(pair.dec[lane], pair.dec[lane].length);
+    env.submit_pair(pair);
+    env.submit_pair(good_pair());
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!lanes[lane]) continue;
+      while (!env.lane_llr[lane].holding()) env.cycles(1);
+      env.cycles(random.between(20, 200));
+      env.lane_llr[lane].release_hold();
+    end
+  endtask
+
+  // Invalid descriptors
+
+  // N out of range, with packets of their own length on each lane, a disabled profile with
+  // framing errors that must not be raised, and an S too large, each between good pairs
+  task test_invalid();
+    int lengths  [4] = '{0, MIN_FRAME - 1, MAX_FRAME + 1, (1 << FRAME_LEN_W) - 1};
+    int profile;
+    int disabled;
+    int length;
+    int shorten;
+    env.setup_tables(PROFILES - 2);
+    random_stalls(20, 4);
+    foreach (lengths[n]) begin
+      profile = enabled_profile();
+      env.submit_pair(env.make_pair(
+                      profile,
+                      lengths[n],
+                      0,
+                      CHANNEL_GARBAGE,
+                      0.0,
+                      SHAPE_ANY,
+                      random.between(
+                          1, 40
+                      ),
+                      SHAPE_ANY,
+                      1
+                      ));
+      env.submit_pair(good_pair());
+      env.submit_pair(env.make_pair(
+                      profile,
+                      lengths[n],
+                      0,
+                      CHANNEL_GARBAGE,
+                      0.0,
+                      SHAPE_ANY,
+                      1,
+                      SHAPE_ANY,
+                      random.between(
+                          MIN_FRAME, 2 * DESKEW_SLACK)
+                      ));
+      env.submit_pair(good_pair());
+      wait_queue_below(4);
+    end
+
+    disabled = env.disabled_profile();
+    length   = random.between(MIN_FRAME, 200);
+    env.submit_pair(env.make_pair(
+                    disabled, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, length, SHAPE_ANY, length
+                    ));
+    env.submit_pair(good_pair());
+    env.submit_pair(env.make_pair(
+                    disabled, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, 3, SHAPE_ANY, length + 4
+                    ));
+    env.submit_pair(good_pair());
+    env.submit_pair(
+        env.make_pair(
+        disabled, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, length + 1, SHAPE_ANY, length - 1));
+    env.submit_pair(good_pair());
+
+    if (has_shortening) begin
+      profile = enabled_profile();
+      env.frame_size(profile, SIZE_BEATS, length, shorten);
+      shorten = tb_profile_info_bits(env.shared.active_bank, profile) *
+          (length - tb_profile_memory(env.shared.active_bank, profile)) + 1;
+      env.submit_pair(
+          env.make_pair(
+          profile, length, shorten, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, length - 2, SHAPE_ANY, length
+          ));
+      env.submit_pair(good_pair());
+    end
+  endtask
+
+  // Latency
+
+  // Pairs of every profile and size with both lanes continuous and no skew, queued ahead: each
+  // must leave exactly L_bond cycles after its last slot pair
+  task test_latency();
+    int entries  [PROFILES];
+    int next = 0;
+    int sent;
+    int checked;
+    env.all_stalls(0, 1);
+    while (next < env.usable.size()) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        entries[p] = next < env.usable.size() ? env.usable[next] : -1;
+        next++;
+      end
+      env.load_bank(entries);
+      env.commit();
+      checked = env.pairs.latency_checked;
+      sent = 0;
+      env.pairs.latency_check = 1'b1;
+      env.pause_lanes(1'b1);
+      for (int p = 0; p < PROFILES; p++) begin
+        if (tb_profile_enabled(env.shared.active_bank, p) == 0) continue;
+        for (int size = SIZE_TAIL_ONLY; size <= SIZE_BEATS; size++) begin
+          env.submit_pair(good_pair(p, size_e'(size)));
+          sent++;
+        end
+      end
+      env.cycles(64);
+      env.pause_lanes(1'b0);
+      env.drain();
+      env.pairs.latency_check = 1'b0;
+      if (env.pairs.latency_checked - checked != sent)
+        env.shared.error($sformatf(
+                         "latency: only %0d of %0d pairs had both lanes continuous",
+                         env.pairs.latency_checked - checked,
+                         sent
+                         ));
+    end
+  endtask
+
+  // Input utilization and latency with back-to-back 256-slot pairs of random profiles
+
+  task test_throughput();
+    localparam int unsigned LENGTH = 256;
+    real utilization;
+    longint unsigned span;
+    channel_e channel;
+    if (frames == 0) frames = 12;
+    env.setup_tables(PROFILES);
+    env.all_stalls(0, 1);
+    env.pause_lanes(1'b1);
+    foreach (env.lane_info[lane]) env.lane_info[lane].stall.paused = 1'b1;
+    for (int n = 0; n < frames; n++) begin
+      channel = random.chance(50) ? CHANNEL_AWGN : CHANNEL_NOISELESS;
+      env.submit_pair(env.make_pair(enabled_profile(), LENGTH, 0, channel, 3.5));
+      env.submit_enc_pair(env.make_enc_pair(enabled_profile(), LENGTH, 0, SHAPE_NORMAL, 0));
+    end
+    env.cycles(64);
+    bond.clear_pair_slots = 1'b1;
+    env.cycles(1);
+    bond.clear_pair_slots   = 1'b0;
+    env.pairs.latency_check = 1'b1;
+    env.pause_lanes(1'b0);
+    foreach (env.lane_info[lane]) env.lane_info[lane].stall.paused = 1'b0;
+    env.drain();
+    env.pairs.latency_check = 1'b0;
+
+    span = bond.pair_last - bond.pair_first + 1;
+    utilization = real'(bond.pair_slots) / real'(span);
+    $display("input: %0d slot pairs taken by u_lane0 in %0d cycles, utilization %.2f%%",
+             bond.pair_slots, span, 100.0 * utilization);
+    if (bond.pair_slots != longint'(frames) * LENGTH)
+      env.shared.error($sformatf(
+                       "input: %0d slot pairs taken, %0d sent", bond.pair_slots, frames * LENGTH));
+    if (utilization < 0.98)
+      env.shared.error($sformatf("input utilization %.2f%% is below 98%%", 100.0 * utilization));
+    if (env.pairs.latency_checked != frames)
+      env.shared.error($sformatf(
+                       "latency: %0d of %0d pairs checked", env.pairs.latency_checked, frames));
+  endtask
+endclass
