@@ -1,10 +1,1120 @@
 // Register, ECC, lockstep, reset and output stall tests of the bonded block
 class tb_bond_reg_tests extends tb_bond_tests;
+
+  // Windows of the 14-bit address
+  localparam int BROADCAST = tb_bond_regs_model::BROADCAST;
+  localparam int LANE0_WINDOW = tb_bond_regs_model::LANE0_WINDOW;
+  localparam int LANE1_WINDOW = tb_bond_regs_model::LANE1_WINDOW;
+  localparam int SHELL_WINDOW = tb_bond_regs_model::SHELL_WINDOW;
+
+  // Shell registers and fields
+  localparam logic [11:0] SHELL_STATUS_OFFSET = tb_bond_regs_model::SHELL_STATUS_OFFSET;
+  localparam logic [11:0] SHELL_FAULT_OFFSET = tb_bond_regs_model::SHELL_FAULT_OFFSET;
+  localparam logic [11:0] SHELL_IRQ_STATUS_OFFSET = tb_bond_regs_model::SHELL_IRQ_STATUS_OFFSET;
+  localparam logic [11:0] SHELL_IRQ_ENABLE_OFFSET = tb_bond_regs_model::SHELL_IRQ_ENABLE_OFFSET;
+  localparam int unsigned SHELL_REGISTERS = 8;
+  localparam int unsigned GROUPS = tb_bond_regs_model::GROUPS;
+  localparam int unsigned GROUP_DEC_OUT = tb_bond_regs_model::GROUP_DEC_OUT;
+  localparam int unsigned GROUP_APB = tb_bond_regs_model::GROUP_APB;
+
+  localparam longint unsigned ARM_LIMIT = 100_000;
+  localparam longint unsigned FATAL_LIMIT = 100_000;
+  localparam int unsigned FAULT_SETTLE = 16;
+  localparam int unsigned STALL_FRAME = 1500;
+  localparam int unsigned STALL_STEADY = 200;
+  localparam int unsigned STALL_REACH = 8;
+
+  protected bit traffic_stop;
+
   function new(virtual tb_fec_if lane0, virtual tb_fec_if lane1, virtual tb_bond_if bond);
     super.new(lane0, lane1, bond);
   endfunction
 
   virtual task run_more(string test, output bit known);
-    known = 1'b0;
+    known = 1'b1;
+    env.regs.has_statistics = has_statistics;
+    case (test)
+      "registers": test_registers();
+      "commit": test_commit();
+      "lane_errors": test_lane_errors();
+      "lockstep": test_lockstep();
+      "lockstep_groups": test_lockstep_groups();
+      "enc_stall": test_enc_stall();
+      "reset": test_reset();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // Register access
+
+  function logic [BOND_ADDR_W-1:0] at(int window, logic [APB_ADDR_W-1:0] offset);
+    return {2'(window), offset};
+  endfunction
+
+  // A shell register against the model, with the lanes' irq as they are before the read
+  task check_shell(logic [APB_ADDR_W-1:0] offset, string when);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    bit error;
+    logic [LANES-1:0] lane_irq = bond.lane_irq;
+    expected = env.regs.shell_read(offset, lane_irq[0], lane_irq[1], error);
+    env.read_at(at(SHELL_WINDOW, offset), data, error);
+    if (data !== expected)
+      env.shared.error($sformatf(
+                       "%s (0x%04h) %s: expected 0x%08h seen 0x%08h",
+                       env.regs.shell_name(
+                           offset
+                       ),
+                       at(
+                           SHELL_WINDOW, offset
+                       ),
+                       when,
+                       expected,
+                       data
+                       ));
+  endtask
+
+  task check_shell_all(string when);
+    for (int n = 0; n < SHELL_REGISTERS; n++) check_shell(APB_ADDR_W'(4 * n), when);
+  endtask
+
+  // One instance register in both lane windows and the broadcast window
+  task check_lanes(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] lane0_value,
+                   logic [APB_DATA_W-1:0] lane1_value, string name,
+                   logic [APB_DATA_W-1:0] mask = '1);
+    env.check_at(at(LANE0_WINDOW, offset), lane0_value, {"lane 0 ", name}, mask);
+    env.check_at(at(LANE1_WINDOW, offset), lane1_value, {"lane 1 ", name}, mask);
+    env.check_at(at(BROADCAST, offset), env.regs.window_read(
+                 BROADCAST, offset, lane0_value, lane1_value), {"broadcast ", name}, mask);
+  endtask
+
+  // irq against both lanes' irq and the shell's sources
+  task check_irq(string when);
+    logic [LANES-1:0] lane_irq;
+    env.cycles(2);
+    lane_irq = bond.lane_irq;
+    if (lane0.irq !== env.regs.irq(lane_irq[0], lane_irq[1]))
+      env.shared.error($sformatf(
+                       "irq %s: %b with lane irqs %b, SHELL_IRQ_STATUS 0x%02h and SHELL_IRQ_ENABLE 0x%02h",
+                       when,
+                       lane0.irq,
+                       lane_irq,
+                       env.regs.irq_status,
+                       env.regs.irq_enable
+                       ));
+  endtask
+
+  // A write through an instance window, refused or taken as the window's rules say
+  task write_window(int window, logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data,
+                    logic [3:0] strobe = 4'hf);
+    env.write_at(at(window, offset), data, strobe, env.regs.write_refused(window, offset));
+  endtask
+
+  task write_shell(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data,
+                   logic [3:0] strobe = 4'hf);
+    bit error = env.regs.shell_write(offset, data, strobe);
+    env.write_at(at(SHELL_WINDOW, offset), data, strobe, error);
+  endtask
+
+  // Counters and interrupts of both lanes and of the shell, then every source cleared
+  task check_all();
+    env.check_counters();
+    env.regs.irq_status = '0;
+    check_shell_all("after the counters were checked");
+  endtask
+
+  // A broadcast CLEAR_COUNTERS clears the counters of both lanes and of the shell
+  task clear_counters();
+    env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS);
+    env.regs.clear_counters();
+    foreach (env.lane_board[lane]) begin
+      foreach (env.lane_board[lane].counters[n]) env.lane_board[lane].counters[n] = 0;
+      env.lane_board[lane].ecc_corrected = 0;
+      env.lane_board[lane].ecc_uncorrect = 0;
+    end
+    foreach (env.pairs.shell_counters[n]) env.pairs.shell_counters[n] = 0;
+  endtask
+
+  // ECC_INJECT of a place
+  function logic [APB_DATA_W-1:0] inject_word(int memory, int stage, int bank, int bit0, int bit1,
+                                              bit double_flip, bit arm = 1'b1);
+    logic [APB_DATA_W-1:0] value = '0;
+    value[INJECT_ARM] = arm;
+    value[INJECT_DOUBLE] = double_flip;
+    value[INJECT_MEMORY+:2] = 2'(memory);
+    value[INJECT_STAGE+:4] = 4'(stage);
+    value[INJECT_BANK+:8] = 8'(bank);
+    value[INJECT_BIT0+:6] = 6'(bit0);
+    value[INJECT_BIT1+:6] = 6'(bit1);
+    return value;
+  endfunction
+
+  function int stored_bits(int data_bits);
+    int checks = 1;
+    while ((1 << checks) < data_bits + checks + 1) checks++;
+    return data_bits + checks + 1;
+  endfunction
+
+  // Waits until the lane's injection has been applied
+  task wait_disarmed(int lane);
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned start = bond.cycle;
+    forever begin
+      env.read_at(env.lane_address(lane, ADDR_ECC_INJECT), data);
+      if (data[INJECT_ARM] !== 1'b1) break;
+      if (bond.cycle - start > ARM_LIMIT) begin
+        env.shared.error($sformatf(
+                         "lane %0d: ECC_INJECT still armed after %0d cycles", lane, ARM_LIMIT));
+        break;
+      end
+      env.cycles(16);
+    end
+  endtask
+
+  // Frames of one lane that carried the status bit of an injection
+  function int flagged(int lane, int status_bit);
+    int count = 0;
+    foreach (env.lane_board[lane].ecc_candidates[n])
+    if (env.lane_board[lane].ecc_candidates[n].ecc_seen[status_bit] === 1'b1) count++;
+    return count;
+  endfunction
+
+  // Pairs
+
+  // Noiseless pairs of one-beat or longer frames
+  function tb_bond_pair clean_pair(int profile = -1, size_e size = SIZE_BEATS);
+    int length;
+    int shorten;
+    if (profile < 0) profile = enabled_profile();
+    env.frame_size(profile, size, length, shorten);
+    return env.make_pair(profile, length, shorten, CHANNEL_NOISELESS);
+  endfunction
+
+  // A pair whose lanes have channels of their own
+  function tb_bond_pair split_pair(int profile, int length, int shorten, channel_e channel0,
+                                   real ebn0_0, channel_e channel1, real ebn0_1);
+    tb_bond_pair pair = new();
+    channel_e channels[LANES] = '{channel0, channel1};
+    real ebn0[LANES] = '{ebn0_0, ebn0_1};
+    int tag = env.next_tag;
+    for (int lane = 0; lane < LANES; lane++) begin
+      env.next_tag = tag;
+      pair.shape[lane] = SHAPE_NORMAL;
+      pair.arg[lane] = 0;
+      pair.dec[lane] = env.make_dec(profile, length, shorten, channels[lane], ebn0[lane]);
+    end
+    env.finish_pair(pair);
+    return pair;
+  endfunction
+
+  // Random pairs on both directions until stopped
+  task traffic(int error_percent);
+    tb_bond_pair pair;
+    while (!traffic_stop) begin
+      while (!traffic_stop && (env.lane_llr[0].waiting() >= 4 || env.lane_llr[1].waiting() >= 4 ||
+                               env.lane_info[0].waiting() >= 4))
+      env.cycles(1);
+      if (traffic_stop) break;
+      if (random.chance(50)) begin
+        pair = env.random_pair(env.random_size(), error_percent);
+        if (pair != null) env.submit_pair(pair);
+      end else begin
+        pair = env.random_enc_pair(env.random_size(), error_percent);
+        if (pair != null) env.submit_enc_pair(pair);
+      end
+      env.cycles(pair == null ? 8 : random.below(150));
+    end
+  endtask
+
+  // Lockstep
+
+  // The shell's record of a lockstep fault against the differences seen at the instances' outputs
+  task check_lockstep_state(string when);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] groups;
+    bit seen;
+    env.cycles(2);
+    seen = env.points.difference_seen;
+    env.read_at(at(SHELL_WINDOW, SHELL_STATUS_OFFSET), status);
+    env.read_at(at(SHELL_WINDOW, SHELL_FAULT_OFFSET), groups);
+    if (status[tb_bond_regs_model::FIELD_LOCKSTEP_FAULT] !== seen)
+      env.shared.error($sformatf(
+                       "SHELL_STATUS %s: LOCKSTEP_FAULT %b, while the instances' outputs %s",
+                       when,
+                       status[tb_bond_regs_model::FIELD_LOCKSTEP_FAULT],
+                       seen ? $sformatf(
+                           "differed first in cycle %0d", env.points.first_difference
+                       ) : "never differed"
+                       ));
+    if (groups !== (seen ? APB_DATA_W'(env.points.first_groups) : '0))
+      env.shared.error($sformatf(
+                       "SHELL_FAULT %s: 0x%08h, the instances' outputs differed first in groups 0x%02h",
+                       when,
+                       groups,
+                       seen ? env.points.first_groups : '0
+                       ));
+    if (seen) env.regs.lockstep_difference(env.points.first_groups);
+  endtask
+
+  task check_in_lockstep(string when);
+    if (env.points.difference_seen)
+      env.shared.error($sformatf(
+                       "%s: the instances' outputs differed in cycle %0d (groups 0x%02h)",
+                       when,
+                       env.points.first_difference,
+                       env.points.first_groups
+                       ));
+    check_lockstep_state(when);
+  endtask
+
+  // A fault made by the test: the shell's registers and interrupt, with the interrupt source set
+  // in the cycle after the first difference
+  task check_fault(string when, logic [GROUPS-1:0] expected_groups = '0);
+    logic [LANES-1:0] lane_irq;
+    env.cycles(FAULT_SETTLE);
+    if (!env.points.difference_seen) begin
+      env.shared.error($sformatf("%s: the instances' compared outputs never differed", when));
+      return;
+    end
+    if (expected_groups != '0 && env.points.first_groups !== expected_groups)
+      env.shared.error($sformatf(
+                       "%s: the instances differed first in groups 0x%02h, the test made 0x%02h",
+                       when,
+                       env.points.first_groups,
+                       expected_groups
+                       ));
+    $display("cycle %0d: %s: outputs differed first in cycle %0d, groups 0x%02h", bond.cycle, when,
+             env.points.first_difference, env.points.first_groups);
+    if (env.points.irq_in_first !== 1'b0 || env.points.irq_after_first !== 1'b1)
+      env.shared.error($sformatf(
+                       "%s: irq %b in the cycle of the first difference and %b in the next, expected 0 then 1",
+                       when,
+                       env.points.irq_in_first,
+                       env.points.irq_after_first
+                       ));
+    check_lockstep_state(when);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, when);
+    check_irq(when);
+
+    // APB keeps working
+    env.check_at(at(BROADCAST, ADDR_ID), ID_VALUE, {"ID ", when});
+    env.check_at(at(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET), 32'h1F, {"SHELL_IRQ_ENABLE ", when});
+  endtask
+
+  // Forces one of lane 1's compared outputs to the inverse of lane 0's for one cycle
+  task force_group(int group);
+    @(negedge lane0.clk);
+`ifndef TB_BOND_PORTS_ONLY
+    case (group)
+      0: force tb_bond_top.dut.u_lane1.dec_desc_tready = !tb_bond_top.dut.u_lane0.dec_desc_tready;
+      1: force tb_bond_top.dut.u_lane1.llr_tready = !tb_bond_top.dut.u_lane0.llr_tready;
+      2: force tb_bond_top.dut.u_lane1.dec_out_tvalid = !tb_bond_top.dut.u_lane0.dec_out_tvalid;
+      3: force tb_bond_top.dut.u_lane1.soft_out_tvalid = !tb_bond_top.dut.u_lane0.soft_out_tvalid;
+      4: force tb_bond_top.dut.u_lane1.enc_desc_tready = !tb_bond_top.dut.u_lane0.enc_desc_tready;
+      5: force tb_bond_top.dut.u_lane1.enc_in_tready = !tb_bond_top.dut.u_lane0.enc_in_tready;
+      6: force tb_bond_top.dut.u_lane1.enc_out_tvalid = !tb_bond_top.dut.u_lane0.enc_out_tvalid;
+      default: force tb_bond_top.dut.u_lane1.pready = !tb_bond_top.dut.u_lane0.pready;
+    endcase
+    @(negedge lane0.clk);
+    case (group)
+      0: release tb_bond_top.dut.u_lane1.dec_desc_tready;
+      1: release tb_bond_top.dut.u_lane1.llr_tready;
+      2: release tb_bond_top.dut.u_lane1.dec_out_tvalid;
+      3: release tb_bond_top.dut.u_lane1.soft_out_tvalid;
+      4: release tb_bond_top.dut.u_lane1.enc_desc_tready;
+      5: release tb_bond_top.dut.u_lane1.enc_in_tready;
+      6: release tb_bond_top.dut.u_lane1.enc_out_tvalid;
+      default: release tb_bond_top.dut.u_lane1.pready;
+    endcase
+`endif
+  endtask
+
+  // Lane 1 alone takes a descriptor for one cycle
+  task force_lane1_descriptor();
+    @(negedge lane0.clk);
+`ifndef TB_BOND_PORTS_ONLY
+    force tb_bond_top.dut.u_lane1.dec_desc_tvalid = 1'b1;
+    @(negedge lane0.clk);
+    release tb_bond_top.dut.u_lane1.dec_desc_tvalid;
+`endif
+  endtask
+
+  // Reset after a fault, then both lanes exact again
+  task reset_and_recover(string when);
+    env.reset(random.between(1, 12), 1'b0);
+    env.points.fault_allowed = 1'b0;
+    check_shell_all({"after the reset that ends ", when});
+    env.setup_tables(PROFILES - 1);
+    random_stalls(20, 4);
+    for (int n = 0; n < 4; n++) begin
+      env.submit_pair(good_pair(-1, env.random_size()));
+      env.submit_enc_pair(env.random_enc_pair(env.random_size()));
+    end
+    env.drain();
+    check_all();
+    check_in_lockstep({"pairs after ", when});
+  endtask
+
+  // Registers
+
+  // Shell registers, the windows' rules, lane-window injections and CLEAR_COUNTERS
+  task test_registers();
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_ADDR_W-1:0] word;
+    logic [APB_ADDR_W-1:0] shared_registers[$] = '{
+        ADDR_ID,
+        ADDR_BUILD,
+        ADDR_CTRL,
+        ADDR_STATUS,
+        ADDR_IRQ_STATUS,
+        ADDR_IRQ_ENABLE
+    };
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{
+        12'h020,
+        12'h024,
+        12'h03C,
+        12'h100,
+        12'h7FC,
+        12'h800,
+        12'hFFC
+    };
+    int entries[PROFILES];
+
+    // Reset values
+    check_shell_all("after reset");
+    check_irq("after reset");
+
+    // Unmapped shell offsets, and read-only registers that ignore writes
+    foreach (unmapped[n]) begin
+      env.read_at(at(SHELL_WINDOW, unmapped[n]), data, 1'b1);
+      write_shell(unmapped[n], APB_DATA_W'(random.next()));
+    end
+    for (int n = 0; n < SHELL_REGISTERS; n++) begin
+      word = APB_ADDR_W'(4 * n);
+      if (word == SHELL_IRQ_STATUS_OFFSET || word == SHELL_IRQ_ENABLE_OFFSET) continue;
+      write_shell(word, '1);
+    end
+    check_shell_all("after writes to read-only and unmapped offsets");
+
+    // SHELL_IRQ_ENABLE byte strobes; address bits 1:0 are ignored
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'h0, 4'b1110);
+    check_shell(SHELL_IRQ_ENABLE_OFFSET, "after a write without byte 0");
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'hFFFF_FF00, 4'b0001);
+    check_shell(SHELL_IRQ_ENABLE_OFFSET, "after a write of byte 0");
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'hFFFF_FFF5);
+    check_shell(SHELL_IRQ_ENABLE_OFFSET, "after a write of every byte");
+    write_shell(SHELL_IRQ_ENABLE_OFFSET | 12'h3, 32'h0000_001F);
+    check_shell(SHELL_IRQ_ENABLE_OFFSET, "after a write at an unaligned address");
+    check_shell(SHELL_IRQ_ENABLE_OFFSET | 12'h2, "read at an unaligned address");
+
+    // Registers that both lanes share read alike in every window
+    foreach (shared_registers[n])
+      check_lanes(shared_registers[n], lane_value(shared_registers[n]), lane_value(
+                  shared_registers[n]), $sformatf("register 0x%03h", shared_registers[n]));
+    for (int n = 0; n < COUNTERS; n++) begin
+      word = APB_ADDR_W'(ADDR_COUNTERS + 4 * n);
+      if (has_statistics) check_lanes(word, '0, '0, env.counter_name(n));
+      else
+        for (int window = BROADCAST; window < SHELL_WINDOW; window++)
+        env.read_at(at(window, word), data, 1'b1);
+    end
+
+    // Tables, then a lane window refuses every write but IRQ_STATUS and ECC_INJECT
+    env.setup_tables(PROFILES - 1);
+    refused_writes();
+
+    // A broadcast write of ECC_INJECT is refused, and both lanes see a read
+    write_window(BROADCAST, ADDR_ECC_INJECT, inject_word(MEMORY_WINDOW, 0, 10, 5, 0, 1'b0));
+    check_lanes(ADDR_ECC_INJECT, '0, '0, "ECC_INJECT after a broadcast write");
+
+    // IRQ_STATUS of one lane: the commit raised COMMIT_DONE in both, and the broadcast window ORs
+    lane_irq_status();
+
+    // Framing flags set the shell's sources and counters; W1C with byte strobes, enables, irq
+    shell_sources();
+
+    // Injections through a lane's window reach that lane alone
+    if (has_ecc) begin
+      lane_injection(1, MEMORY_WINDOW, 1'b0);
+      lane_injection(0, MEMORY_WINDOW, 1'b1);
+    end else begin
+      absent_injection();
+    end
+
+    // CLEAR_COUNTERS: refused through a lane's window, ignored without byte 0, then broadcast
+    clear_counters_cases();
+    check_in_lockstep("register test");
+  endtask
+
+  function logic [APB_DATA_W-1:0] lane_value(logic [APB_ADDR_W-1:0] offset);
+    case (offset)
+      ADDR_ID: return ID_VALUE;
+      ADDR_BUILD: return env.build_value();
+      ADDR_IRQ_ENABLE: return env.irq_enable;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Writes of a lane window other than IRQ_STATUS and ECC_INJECT: PSLVERR and no effect on
+  // either lane
+  task refused_writes();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_ADDR_W-1:0] address;
+    int bank;
+    int profile;
+    int word;
+    bank = 1 - env.shared.active_bank;
+    env.wait_inactive_free();
+    for (int lane = 0; lane < LANES; lane++) begin
+      write_window(LANE0_WINDOW + lane, ADDR_IRQ_ENABLE, ~env.irq_enable);
+      check_lanes(ADDR_IRQ_ENABLE, env.irq_enable, env.irq_enable, $sformatf(
+                  "IRQ_ENABLE after a write through lane %0d's window", lane));
+
+      // A table word of the inactive bank, which a broadcast write may change
+      profile = random.below(PROFILES);
+      word = random.below(PROFILE_WORDS);
+      address = env.table_address(bank, profile, word);
+      value = APB_DATA_W'(random.next());
+      env.write_register(address, value);
+      tb_table_write(bank, profile, word, value, 'hf);
+      write_window(LANE0_WINDOW + lane, address, ~value);
+      check_lanes(address, value, value, $sformatf(
+                  "table word after a write through lane %0d's window", lane));
+
+      // A commit and a write of a read-only register through a lane's window are refused
+      write_window(LANE0_WINDOW + lane, ADDR_CTRL, 32'h1 << CTRL_COMMIT);
+      write_window(LANE0_WINDOW + lane, ADDR_ID, '0);
+      env.cycles(64);
+      check_lanes(ADDR_STATUS, APB_DATA_W'(env.shared.active_bank),
+                  APB_DATA_W'(env.shared.active_bank), $sformatf(
+                  "STATUS after a commit through lane %0d's window", lane));
+    end
+  endtask
+
+  task lane_irq_status();
+    logic [APB_DATA_W-1:0] done = 32'h1 << IRQ_COMMIT_DONE;
+    check_lanes(ADDR_IRQ_STATUS, done, done, "IRQ_STATUS after a commit");
+    write_window(LANE0_WINDOW, ADDR_IRQ_STATUS, done);
+    check_lanes(ADDR_IRQ_STATUS, '0, done, "IRQ_STATUS after lane 0's COMMIT_DONE was cleared");
+    write_window(LANE1_WINDOW, ADDR_IRQ_STATUS, done, 4'b1110);
+    check_lanes(ADDR_IRQ_STATUS, '0, done, "IRQ_STATUS after a write to lane 1 without byte 0");
+    write_window(LANE1_WINDOW, ADDR_IRQ_STATUS, done);
+    check_lanes(ADDR_IRQ_STATUS, '0, '0, "IRQ_STATUS after lane 1's COMMIT_DONE was cleared");
+    foreach (env.lane_board[lane]) env.lane_board[lane].irq_expected[IRQ_COMMIT_DONE] = 1'b0;
+  endtask
+
+  // Framing flags on each lane raise the shell's sources and counters on the pair's last beat
+  task shell_sources();
+    int length;
+    int shorten;
+    int profile = enabled_profile();
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_EARLY, length / 2, SHAPE_NORMAL, 0
+        ));
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_NORMAL, 0, SHAPE_MISSING, 2));
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_MISSING, 1, SHAPE_EARLY, 3));
+    env.submit_pair(clean_pair(profile));
+    env.drain();
+    check_shell_all("after framing errors on both lanes");
+    check_irq("with every shell source set");
+
+    // W1C: a write without byte 0 clears nothing, then one source and then two more
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'h1F, 4'b1110);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after a W1C without byte 0");
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'h2);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after clearing LANE0_EARLY");
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'hFFFF_FF0C);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after clearing LANE0_MISSING and LANE1_EARLY");
+    check_irq("with LANE1_MISSING set");
+
+    // irq follows the enables
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'h0F);
+    check_irq("with LANE1_MISSING disabled");
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'h10);
+    check_irq("with LANE1_MISSING alone enabled");
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'h10);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after clearing LANE1_MISSING");
+    check_irq("with every shell source clear");
+    write_shell(SHELL_IRQ_ENABLE_OFFSET, 32'h1F);
+    env.pairs.shell_irq_expected = '0;
+    check_shell_all("after every shell source was cleared");
+  endtask
+
+  // Injections through a lane's window: a single flip into lane 1 and a double flip in the check
+  // bits of a window word of lane 0, so that the data stays whole and every pair stays exact.
+  // Only the lane named moves its counter, its capture and its interrupt.
+  task lane_injection(int lane, int memory, bit double_flip);
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] capture;
+    logic [DEC_USER_W-1:0] allowed;
+    int other = 1 - lane;
+    int stage;
+    int bank;
+    int bit0;
+    int bit1;
+    int width;
+    int status_bit = double_flip ? USER_ECC_UNCORRECTABLE : USER_ECC_CORRECTED;
+    stage = random.below(ECC_STAGES);
+    bank  = random.below(ECC_WINDOW_BANKS);
+    width = stored_bits(PART_LANES[(bank/4)%ECC_GROUP_PARTS] * POSTERIOR_BITS);
+    if (double_flip) begin
+      bit0 = random.between(width - 6, width - 1);
+      bit1 = random.between(width - 6, width - 2);
+      if (bit1 >= bit0) bit1++;
+    end else begin
+      bit0 = random.below(width);
+      bit1 = 0;
+    end
+    value = inject_word(memory, stage, bank, bit0, bit1, double_flip);
+    $display("cycle %0d: %s flip through lane %0d's window: stage %0d bank %0d bits %0d, %0d",
+             bond.cycle, double_flip ? "double" : "single", lane, stage, bank, bit0, bit1);
+    write_window(LANE0_WINDOW + lane, ADDR_ECC_INJECT, value);
+    if (lane == 0) check_lanes(ADDR_ECC_INJECT, value, '0, "ECC_INJECT armed in lane 0");
+    else check_lanes(ADDR_ECC_INJECT, '0, value, "ECC_INJECT armed in lane 1");
+
+    allowed = DEC_USER_W'(1) << status_bit;
+    env.lane_board[lane].ecc_open_candidates(allowed, 1'b0);
+    for (int n = 0; n < 3; n++) env.submit_pair(clean_pair(-1, SIZE_BEATS));
+    wait_disarmed(lane);
+    env.lane_board[lane].ecc_close_candidates();
+    env.drain();
+    if (flagged(lane, status_bit) != 1)
+      env.shared.error($sformatf(
+                       "lane %0d: %0d frames carry status bit %0d after one injection",
+                       lane,
+                       flagged(
+                           lane, status_bit
+                       ),
+                       status_bit
+                       ));
+
+    // Counters, capture and interrupts of the lane named, nothing in the other
+    if (double_flip) begin
+      env.lane_board[lane].ecc_uncorrect++;
+      env.lane_board[lane].irq_expected[IRQ_ECC_UNCORRECTABLE] = 1'b1;
+      capture = '0;
+      capture[CAPTURE_VALID] = 1'b1;
+      capture[CAPTURE_MEMORY+:2] = 2'(memory);
+      capture[CAPTURE_STAGE+:4] = 4'(stage);
+      capture[CAPTURE_BANK+:8] = 8'(bank);
+    end else begin
+      env.lane_board[lane].ecc_corrected++;
+      env.lane_board[lane].irq_expected[IRQ_ECC_CORRECTED] = 1'b1;
+      capture = '0;
+    end
+    if (lane == 0) begin
+      check_lanes(ADDR_ECC_CAPTURE, capture, '0, "ECC_CAPTURE", 32'h0000_FFFF);
+      check_lanes(ADDR_ECC_CORRECTED, APB_DATA_W'(env.lane_board[0].ecc_corrected), '0,
+                  "ECC_CORRECTED");
+      check_lanes(ADDR_ECC_UNCORRECT, APB_DATA_W'(env.lane_board[0].ecc_uncorrect), '0,
+                  "ECC_UNCORRECT");
+    end else begin
+      check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE", 32'h0000_FFFF);
+      check_lanes(ADDR_ECC_CORRECTED, '0, APB_DATA_W'(env.lane_board[1].ecc_corrected),
+                  "ECC_CORRECTED");
+      check_lanes(ADDR_ECC_UNCORRECT, '0, APB_DATA_W'(env.lane_board[1].ecc_uncorrect),
+                  "ECC_UNCORRECT");
+    end
+    check_lanes(ADDR_ECC_INJECT, '0, '0, "ECC_INJECT after the injection", 32'h1);
+    check_all();
+    if (double_flip) begin
+      env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
+      check_lanes(ADDR_ECC_CAPTURE, '0, '0, "ECC_CAPTURE after a broadcast CLEAR_ECC_CAPTURE");
+    end
+  endtask
+
+  // Without ECC an armed write through a lane's window is taken and does nothing
+  task absent_injection();
+    logic [APB_DATA_W-1:0] value = inject_word(MEMORY_WINDOW, 0, 10, 5, 0, 1'b0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      write_window(LANE0_WINDOW + lane, ADDR_ECC_INJECT, value);
+      check_lanes(ADDR_ECC_INJECT, '0, '0, "ECC_INJECT without ECC");
+    end
+    for (int n = 0; n < 2; n++) env.submit_pair(clean_pair());
+    env.drain();
+    check_all();
+  endtask
+
+  task clear_counters_cases();
+    int length;
+    int shorten;
+    int profile = enabled_profile();
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    env.submit_pair(env.make_pair(
+                    profile, length, shorten, CHANNEL_AWGN, 3.0, SHAPE_EARLY, 1, SHAPE_MISSING, 1));
+    env.submit_pair(clean_pair(profile));
+    env.drain();
+    write_window(LANE0_WINDOW, ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS);
+    write_window(LANE1_WINDOW, ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS);
+    env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_COUNTERS, 4'b1110);
+    check_shell_all("after CLEAR_COUNTERS refused or without byte 0");
+    check_all();
+    clear_counters();
+    check_shell_all("after a broadcast CLEAR_COUNTERS");
+    check_all();
+  endtask
+
+  // A commit with pairs in flight
+
+  // Pairs of profiles that change between the banks are accepted before the commit request and
+  // right after COMMIT_PENDING clears, so that both lanes must use the old and then the new bank
+  // on the same pairs. A table word of the bank being committed is read through each lane's
+  // window while the commit is pending.
+  task test_commit();
+    int rounds = frames == 0 ? 3 : frames;
+    int entries[PROFILES];
+    int bank;
+    int profile;
+    int word;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] data;
+    env.setup_tables(PROFILES - 1);
+    for (int round = 0; round < rounds; round++) begin
+      random_stalls(20, 4);
+      traffic_stop = 1'b0;
+      fork
+        traffic(5);
+      join_none
+      env.cycles(random.between(200, 2000));
+      new_entries(entries);
+      env.load_bank(entries);
+      for (int n = 0; n < 3; n++) env.submit_pair(good_pair(-1, env.random_size()));
+
+      bank = 1 - env.shared.active_bank;
+      profile = random.below(PROFILES);
+      word = random.below(PROFILE_WORDS);
+      env.commit_start();
+      for (int lane = 0; lane < LANES; lane++)
+      env.check_at(env.lane_address(lane, env.table_address(bank, profile, word)), tb_table_word(
+                   bank, profile, word), $sformatf("lane %0d table word during the commit", lane));
+      write_window(LANE1_WINDOW, env.table_address(bank, profile, word), '0);
+      env.read_at(at(BROADCAST, ADDR_STATUS), status);
+      if (status[STATUS_COMMIT_PENDING] !== 1'b1)
+        env.shared.error(
+            $sformatf(
+            "commit: STATUS 0x%08h after the table reads, which came after the commit", status));
+      env.commit_finish();
+      for (int n = 0; n < 3; n++) env.submit_pair(good_pair(-1, env.random_size()));
+      check_lanes(ADDR_STATUS, APB_DATA_W'(env.shared.active_bank),
+                  APB_DATA_W'(env.shared.active_bank), "STATUS after the commit", 32'h0000_000B);
+      env.cycles(random.between(500, 3000));
+      traffic_stop = 1'b1;
+      env.drain();
+      check_all();
+    end
+    check_in_lockstep("commit test");
+  endtask
+
+  // Each enabled entry keeps its image, takes another image or gets another SHIFT
+  function void new_entries(output int entries[PROFILES]);
+    int bank = env.shared.active_bank;
+    int image;
+    int shift;
+    for (int p = 0; p < PROFILES; p++) begin
+      image = env.committed_image[bank][p];
+      entries[p] = image;
+      if (image < 0) continue;
+      case (random.below(
+          3
+      ))
+        0: entries[p] = env.usable[random.below(env.usable.size())];
+        1: begin
+          shift = (env.image_shift(image) + random.between(1, SOFT_SHIFTS - 1)) % SOFT_SHIFTS;
+          entries[p] = tb_image_reshift(image, shift);
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Errors of one lane
+
+  // An uncorrectable frame on each lane alone, seen through the broadcast window, SHELL_STATUS
+  // and the lane's window; then ECC_FATAL in lane 1 alone
+  task test_lane_errors();
+    env.setup_tables(PROFILES - 1);
+    env.irq_enable |= 32'h1 << IRQ_DEC_UNCORRECTABLE;
+    env.write_register(ADDR_IRQ_ENABLE, env.irq_enable);
+    check_all();
+    random_stalls(20, 4);
+    lane_uncorrectable(1);
+    lane_uncorrectable(0);
+    check_in_lockstep("uncorrectable frames of one lane");
+    if (has_ecc) lane_fatal();
+  endtask
+
+  task lane_uncorrectable(int lane);
+    tb_bond_pair pair;
+    int length;
+    int shorten;
+    int profile;
+    logic [APB_DATA_W-1:0] raised = 32'h1 << IRQ_DEC_UNCORRECTABLE;
+    logic [APB_DATA_W-1:0] lane_status[LANES];
+    for (int tries = 0; tries < 20; tries++) begin
+      profile = enabled_profile();
+      env.frame_size(profile, SIZE_BEATS, length, shorten);
+      pair = split_pair(
+          profile,
+          length,
+          shorten,
+          lane == 0 ? CHANNEL_AWGN : CHANNEL_NOISELESS,
+          0.5,
+          lane == 1 ? CHANNEL_AWGN : CHANNEL_NOISELESS,
+          0.5
+      );
+      if (pair.dec[lane].uncorrectable()) break;
+    end
+    if (!pair.dec[lane].uncorrectable()) begin
+      env.shared.error($sformatf("testbench: no uncorrectable frame for lane %0d", lane));
+      return;
+    end
+    env.submit_pair(pair);
+    env.submit_pair(clean_pair());
+    env.drain();
+
+    // The lane's source shows in the broadcast OR, in its own window and in SHELL_STATUS
+    foreach (lane_status[l]) lane_status[l] = l == lane ? raised : '0;
+    check_lanes(ADDR_IRQ_STATUS, lane_status[0], lane_status[1], $sformatf(
+                "IRQ_STATUS after an uncorrectable frame in lane %0d", lane));
+    check_shell(SHELL_STATUS_OFFSET, $sformatf("after an uncorrectable frame in lane %0d", lane));
+    if (bond.lane_irq !== LANES'(1) << lane)
+      env.shared.error(
+          $sformatf("lane irqs %b after an uncorrectable frame in lane %0d", bond.lane_irq, lane));
+    check_irq($sformatf("after an uncorrectable frame in lane %0d", lane));
+
+    // The handler clears the source in that lane's window
+    write_window(LANE0_WINDOW + lane, ADDR_IRQ_STATUS, 32'h20);
+    env.lane_board[lane].irq_expected[IRQ_DEC_UNCORRECTABLE] = 1'b0;
+    check_lanes(ADDR_IRQ_STATUS, '0, '0, "IRQ_STATUS after the handler's clear");
+    check_shell(SHELL_STATUS_OFFSET, "after the handler's clear");
+    check_irq("after the handler's clear");
+    check_all();
+  endtask
+
+  // A double flip in the check bits of a control codeword through lane 1's window: ECC_FATAL in
+  // lane 1 alone. Lockstep may break; whatever the shell records must match what the instances'
+  // outputs did. Outputs are unchecked until the reset.
+  task lane_fatal();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] capture;
+    int stage = random.below(ECC_STAGES);
+    int width = stored_bits(CONTROL_DATA_BITS);
+    int bit0 = random.between(CONTROL_DATA_BITS, width - 1);
+    int bit1 = random.between(CONTROL_DATA_BITS, width - 2);
+    longint unsigned start;
+    if (bit1 >= bit0) bit1++;
+    env.points.fault_allowed = 1'b1;
+    value = inject_word(MEMORY_CONTROL, stage, 0, bit0, bit1, 1'b1);
+    write_window(LANE1_WINDOW, ADDR_ECC_INJECT, value);
+    check_lanes(ADDR_ECC_INJECT, '0, value, "ECC_INJECT armed for a fatal flip in lane 1");
+    env.stop_checking();
+    $display(
+        "cycle %0d: double flip armed in lane 1's stage %0d control word, outputs unchecked until reset",
+        bond.cycle, stage);
+    for (int n = 0; n < 3; n++) env.submit_pair(clean_pair(-1, SIZE_BEATS));
+    start = bond.cycle;
+    forever begin
+      env.read_at(env.lane_address(1, ADDR_STATUS), data);
+      if (data[STATUS_ECC_FATAL] === 1'b1 || bond.cycle - start > FATAL_LIMIT) break;
+      env.cycles(8);
+    end
+    if (data[STATUS_ECC_FATAL] !== 1'b1) begin
+      env.shared.error($sformatf("lane 1: no ECC_FATAL %0d cycles after the flip", FATAL_LIMIT));
+    end else begin
+      env.cycles(16);
+      check_lanes(ADDR_STATUS, APB_DATA_W'(env.shared.active_bank),
+                  APB_DATA_W'(env.shared.active_bank) | (32'h1 << STATUS_ECC_FATAL),
+                  "STATUS after ECC_FATAL", 32'h0000_001F);
+      check_lanes(ADDR_IRQ_STATUS, '0, (32'h1 << IRQ_ECC_FATAL) | (32'h1 << IRQ_ECC_UNCORRECTABLE),
+                  "IRQ_STATUS after ECC_FATAL",
+                  (32'h1 << IRQ_ECC_FATAL) | (32'h1 << IRQ_ECC_UNCORRECTABLE) |
+                  (32'h1 << IRQ_ECC_CORRECTED));
+      capture = '0;
+      capture[CAPTURE_VALID] = 1'b1;
+      capture[CAPTURE_MEMORY+:2] = 2'(MEMORY_CONTROL);
+      capture[CAPTURE_STAGE+:4] = 4'(stage);
+      check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE after ECC_FATAL", 32'h0000_00FF);
+      env.read_at(env.lane_address(1, ADDR_ECC_UNCORRECT), data);
+      if (data == '0) env.shared.error("lane 1: ECC_UNCORRECT 0 after ECC_FATAL");
+      env.check_at(env.lane_address(0, ADDR_ECC_UNCORRECT), '0, "lane 0 ECC_UNCORRECT");
+      if (bond.lane_irq !== 2'b10)
+        env.shared.error($sformatf("lane irqs %b after ECC_FATAL in lane 1", bond.lane_irq));
+      check_shell(SHELL_STATUS_OFFSET, "after ECC_FATAL in lane 1");
+      check_lockstep_state("after ECC_FATAL in lane 1");
+      env.check_at(at(BROADCAST, ADDR_ID), ID_VALUE, "ID after ECC_FATAL");
+    end
+    reset_and_recover("ECC_FATAL in lane 1");
+  endtask
+
+  // Lockstep faults
+
+  // Faults made by testbench forces on lane 1's inputs: dec_out_tready held low while lane 0
+  // takes the last beat in flight, psel held low for a broadcast table read, and a descriptor that
+  // lane 1 alone takes or an LLR slot that it alone misses, which need not cause a difference
+  task test_lockstep();
+    tb_bond_pair pair;
+    logic [APB_DATA_W-1:0] data;
+    env.setup_tables(PROFILES - 1);
+
+    // dec_out_tready: lane 0 takes the last beat, lane 1 keeps it
+    env.all_stalls(0, 1);
+    pair = clean_pair(-1, SIZE_ONE_BEAT);
+    env.submit_pair(pair);
+    while (!(bond.dec_out_tvalid === 1'b1 && bond.dec_out_tlast === 1'b1)) @(negedge lane0.clk);
+    env.points.fault_allowed = 1'b1;
+    env.stop_checking();
+    bond.force_lane1_dec_out_tready = 1'b1;
+    @(negedge lane0.clk);
+    bond.force_lane1_dec_out_tready = 1'b0;
+    check_fault("dec_out_tready of lane 1 held low", GROUPS'(1) << GROUP_DEC_OUT);
+
+    // Source 0 clears on a write of 1 and stays clear; the fault and its groups stay
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'h1);
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after clearing LOCKSTEP");
+    env.cycles(64);
+    check_shell_all("after clearing LOCKSTEP");
+    check_irq("after clearing LOCKSTEP");
+
+    // A later difference changes neither SHELL_FAULT nor LOCKSTEP_FAULT
+    bond.force_lane1_psel = 1'b1;
+    env.read_at(at(BROADCAST, ADDR_ID), data);
+    bond.force_lane1_psel = 1'b0;
+    check_shell(SHELL_STATUS_OFFSET, "after a second difference");
+    check_shell(SHELL_FAULT_OFFSET, "after a second difference");
+    reset_and_recover("a fault on dec_out_tready");
+
+    // psel: lane 1 sees no access
+    env.points.fault_allowed = 1'b1;
+    env.stop_checking();
+    bond.force_lane1_psel = 1'b1;
+    env.check_at(at(BROADCAST, env.table_address(env.shared.active_bank, 0, 0)), tb_table_word(
+                 env.shared.active_bank, 0, 0), "table word read with lane 1's psel low");
+    bond.force_lane1_psel = 1'b0;
+    check_fault("psel of lane 1 held low", GROUPS'(1) << GROUP_APB);
+    reset_and_recover("a fault on psel");
+
+    // Forces that need not cause a difference: whatever the outputs do, the shell must agree
+    input_force(1'b0);
+    input_force(1'b1);
+  endtask
+
+  // Lane 1 alone takes a descriptor, or misses one LLR slot, with pairs in flight
+  task input_force(bit descriptor);
+    string what = descriptor ? "a descriptor taken by lane 1 alone" :
+        "an LLR slot missed by lane 1 alone";
+    random_stalls(10, 4);
+    traffic_stop = 1'b0;
+    fork
+      traffic(0);
+    join_none
+    env.cycles(random.between(500, 1500));
+    env.points.fault_allowed = 1'b1;
+    env.stop_checking();
+    if (descriptor) begin
+      force_lane1_descriptor();
+    end else begin
+      while (!(lane1.llr_tvalid === 1'b1 && bond.lane_llr_tvalid[1] === 1'b1)) @(negedge lane0.clk);
+      bond.force_lane1_llr_tvalid = 1'b1;
+      @(negedge lane0.clk);
+      bond.force_lane1_llr_tvalid = 1'b0;
+    end
+    env.cycles(3000);
+    traffic_stop = 1'b1;
+    env.cycles(100);
+    $display("cycle %0d: %s: the instances' outputs %s", bond.cycle, what,
+             env.points.difference_seen ? $sformatf("differed first in cycle %0d, groups 0x%02h",
+                                                    env.points.first_difference,
+                                                    env.points.first_groups) : "never differed");
+    check_lockstep_state({"after ", what});
+    reset_and_recover(what);
+  endtask
+
+  // Each compared group differs alone: one of lane 1's outputs is the inverse of lane 0's for one
+  // cycle, with a reset between groups
+  task test_lockstep_groups();
+    for (int group = 0; group < GROUPS; group++) begin
+      env.setup_tables(PROFILES - 1);
+      env.submit_pair(clean_pair());
+      env.cycles(random.between(0, 400));
+      env.points.fault_allowed = 1'b1;
+      env.stop_checking();
+      force_group(group);
+      check_fault($sformatf("group %0d forced", group), GROUPS'(1) << group);
+
+      // A difference in another group later leaves SHELL_FAULT as it was
+      force_group((group + 1) % GROUPS);
+      check_shell(SHELL_FAULT_OFFSET, "after a later difference in another group");
+      env.reset(random.between(1, 12), 1'b0);
+      env.points.fault_allowed = 1'b0;
+      check_shell_all($sformatf("after the reset that ends the fault of group %0d", group));
+    end
+    reset_and_recover("the group faults");
+  endtask
+
+  // Coded lane stalls
+
+  // With the encoders running back to back, each mapper holds its tready low for 64 cycles, which
+  // the other mapper must not see, and for 65, which must reach it
+  task test_enc_stall();
+    if (!has_encoder) return;
+    env.setup_tables(PROFILES - 1);
+    env.all_stalls(0, 1);
+    for (int lane = 0; lane < LANES; lane++) begin
+      stall_round(lane, ENC_OUT_SLACK);
+      stall_round(lane, ENC_OUT_SLACK + 1);
+    end
+    check_all();
+    check_in_lockstep("coded lane stalls");
+  endtask
+
+  task stall_round(int lane, int length);
+    int other = 1 - lane;
+    int profile = enabled_profile();
+    int taken = 0;
+    int low = 0;
+    int longest_low = 0;
+    bit lane_empty = 1'b0;
+    bit other_dropped = 1'b0;
+    bit instances_held = 1'b0;
+    bit encoder_idle = 1'b0;
+    logic [LANES-1:0] instance_ready;
+    logic [LANES-1:0] instance_valid;
+
+    for (int n = 0; n < 2; n++)
+      env.submit_enc_pair(env.make_enc_pair(profile, STALL_FRAME, 0, SHAPE_NORMAL, 0));
+    while (taken < STALL_STEADY) begin
+      @(posedge lane0.clk);
+      if (env.lane_bus[lane].enc_out_tvalid === 1'b1 && env.lane_bus[lane].enc_out_tready === 1'b1)
+        taken++;
+    end
+    @(negedge lane0.clk);
+    env.lane_enc_out[lane].stall.paused = 1'b1;
+    fork
+      begin
+        env.cycles(length);
+        env.lane_enc_out[lane].stall.paused = 1'b0;
+      end
+      for (int n = 0; n < length + 1 + STALL_REACH; n++) begin
+        @(posedge lane0.clk);
+        if (env.lane_bus[lane].enc_out_tready !== 1'b1) begin
+          low++;
+          if (env.lane_bus[lane].enc_out_tvalid !== 1'b1) lane_empty = 1'b1;
+        end else begin
+          if (low > longest_low) longest_low = low;
+          low = 0;
+        end
+        if (env.lane_bus[other].enc_out_tvalid !== 1'b1) other_dropped = 1'b1;
+`ifndef TB_BOND_PORTS_ONLY
+        instance_ready = {
+          tb_bond_top.dut.u_lane1.enc_out_tready, tb_bond_top.dut.u_lane0.enc_out_tready
+        };
+        instance_valid = {
+          tb_bond_top.dut.u_lane1.enc_out_tvalid, tb_bond_top.dut.u_lane0.enc_out_tvalid
+        };
+        if (instance_ready !== 2'b11) instances_held = 1'b1;
+        else if (instance_valid !== 2'b11) encoder_idle = 1'b1;
+`endif
+      end
+    join
+    if (low > longest_low) longest_low = low;
+    $display(
+        "cycle %0d: enc_out%0d tready low for %0d cycles: enc_out%0d tvalid %s, instances' tready %s",
+        bond.cycle, lane, longest_low, other, other_dropped ? "fell" : "stayed high",
+        instances_held ? "fell" : "stayed high");
+    if (longest_low != length || lane_empty || encoder_idle)
+      env.shared.error($sformatf(
+                       "testbench: the stall of enc_out%0d lasted %0d cycles (%0d made), with its tvalid %s and the encoders %s",
+                       lane,
+                       longest_low,
+                       length,
+                       lane_empty ? "falling" : "high",
+                       encoder_idle ? "idle in some cycle" : "running"
+                       ));
+    if (length <= ENC_OUT_SLACK && other_dropped)
+      env.shared.error(
+          $sformatf("enc_out%0d stalled for %0d cycles: enc_out%0d tvalid fell", lane, length, other
+          ));
+    if (length > ENC_OUT_SLACK && !other_dropped)
+      env.shared.error($sformatf(
+                       "enc_out%0d stalled for %0d cycles: the stall never reached enc_out%0d",
+                       lane,
+                       length,
+                       other
+                       ));
+    env.drain();
+  endtask
+
+  // Reset in mid-traffic
+
+  // Resets while pairs are in flight on both directions with skew between the lanes, an APB
+  // access and a transfer on every input port in the first cycle after each reset (in the shell
+  // window every second round), then exact pairs
+  task test_reset();
+    int rounds = frames == 0 ? 3 : frames;
+    tb_bond_apb_request shell_read;
+    env.setup_tables(PROFILES - 1);
+    for (int round = 0; round < rounds; round++) begin
+      random_stalls(30, 8);
+      env.pause_lanes(1'b1);
+      traffic_stop = 1'b0;
+      fork
+        traffic(5);
+      join_none
+      env.cycles(random.below(100));
+      env.skew_lanes(random.below(LANES), random.between(0, 2 * DESKEW_SLACK));
+      env.cycles(random.between(1000, 4000));
+      traffic_stop = 1'b1;
+
+      $display("cycle %0d: reset with %0d pairs outstanding", bond.cycle, env.pairs.pairs.size());
+      shell_read = null;
+      fork
+        env.reset(random.between(1, 12), 1'b1);
+        if (round % 2 == 1) begin
+          while (!(env.shared.hold && lane0.rst_n === 1'b0)) @(negedge lane0.clk);
+          shell_read = new();
+          shell_read.write = 1'b0;
+          shell_read.window = 2'(SHELL_WINDOW);
+          shell_read.address = SHELL_STATUS_OFFSET;
+          env.apb.request(shell_read);
+        end
+      join
+      while (!env.first_read.done || (shell_read != null && !shell_read.done)) env.cycles(1);
+      if (env.first_read.error || env.first_read.read_data !== '0)
+        env.shared.error($sformatf(
+                         "STATUS read right after reset: 0x%08h, PSLVERR %b",
+                         env.first_read.read_data,
+                         env.first_read.error
+                         ));
+      if (shell_read != null && (shell_read.error || shell_read.read_data !== '0))
+        env.shared.error($sformatf(
+                         "SHELL_STATUS read in the first cycle after reset: 0x%08h, PSLVERR %b",
+                         shell_read.read_data,
+                         shell_read.error
+                         ));
+      env.drain();
+      check_all();
+      check_shell_all("after a reset in mid-traffic");
+
+      // Exact pairs with skew and stalls
+      env.setup_tables(PROFILES - 1);
+      env.pause_lanes(1'b1);
+      for (int n = 0; n < 4; n++) begin
+        env.submit_pair(good_pair(-1, env.random_size()));
+        env.submit_enc_pair(env.random_enc_pair(env.random_size()));
+      end
+      env.cycles(random.below(50));
+      env.skew_lanes(random.below(LANES), random.between(0, DESKEW_SLACK));
+      env.drain();
+      check_all();
+    end
+    check_in_lockstep("reset test");
   endtask
 endclass
