@@ -79,3 +79,18 @@ endef
 $(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_build,$(build))) \
   $(foreach run,$(TB_BOND_RUNS_$(build)), \
     $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
+
+# Register, ECC, lockstep, reset and coded lane stall runs
+TB_BOND_REG_RUNS_bond_layout := registers:231 commit:232 lane_errors:233 lockstep:234 \
+  lockstep_groups:235 enc_stall:236 reset:237
+TB_BOND_REG_RUNS_bond_options_off := registers:241 reset:242
+$(foreach build,bond_layout bond_options_off,$(foreach run,$(TB_BOND_REG_RUNS_$(build)), \
+  $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
+
+# The cover points that the bonded block's runs print count in make coverage like those of the
+# single instance's runs. coverage.mk is read after this file and sets COVERAGE_LOGS with =, so the
+# logs are appended for that target alone.
+TB_BOND_COVER_LOGS = $(foreach build,$(TB_BOND_BUILDS), \
+  $(foreach run,$(TB_BOND_RUNS_$(build)) $(TB_BOND_REG_RUNS_$(build)), \
+    $(BUILD)/$(tb_bond.$(build).prefix)$(word 1,$(subst :, ,$(run)))/$(word 2,$(subst :, ,$(run))).log))
+coverage: COVERAGE_LOGS += $(TB_BOND_COVER_LOGS)
