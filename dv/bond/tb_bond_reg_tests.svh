@@ -25,6 +25,10 @@ class tb_bond_reg_tests extends tb_bond_tests;
   localparam int unsigned STALL_REACH = 8;
 
   protected bit traffic_stop;
+  protected bit traffic_held;
+
+  // ECC_INJECT of each lane as last written, ARM clear
+  protected logic [APB_DATA_W-1:0] inject_fields[LANES] = '{default: '0};
 
   function new(virtual tb_fec_if lane0, virtual tb_fec_if lane1, virtual tb_bond_if bond);
     super.new(lane0, lane1, bond);
@@ -57,21 +61,13 @@ class tb_bond_reg_tests extends tb_bond_tests;
     logic [APB_DATA_W-1:0] expected;
     bit error;
     logic [LANES-1:0] lane_irq = bond.lane_irq;
+    string name = env.regs.shell_name(offset);
     expected = env.regs.shell_read(offset, lane_irq[0], lane_irq[1], error);
     env.read_at(at(SHELL_WINDOW, offset), data, error);
     if (data !== expected)
-      env.shared.error($sformatf(
-                       "%s (0x%04h) %s: expected 0x%08h seen 0x%08h",
-                       env.regs.shell_name(
-                           offset
-                       ),
-                       at(
-                           SHELL_WINDOW, offset
-                       ),
-                       when,
-                       expected,
-                       data
-                       ));
+      env.shared.error(
+          $sformatf(
+          "%s (shell 0x%03h) %s: expected 0x%08h seen 0x%08h", name, offset, when, expected, data));
   endtask
 
   task check_shell_all(string when);
@@ -211,8 +207,8 @@ class tb_bond_reg_tests extends tb_bond_tests;
   task traffic(int error_percent);
     tb_bond_pair pair;
     while (!traffic_stop) begin
-      while (!traffic_stop && (env.lane_llr[0].waiting() >= 4 || env.lane_llr[1].waiting() >= 4 ||
-                               env.lane_info[0].waiting() >= 4))
+      while (!traffic_stop && (traffic_held || env.lane_llr[0].waiting() >= 4 ||
+                               env.lane_llr[1].waiting() >= 4 || env.lane_info[0].waiting() >= 4))
       env.cycles(1);
       if (traffic_stop) break;
       if (random.chance(50)) begin
@@ -270,7 +266,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // A fault made by the test: the shell's registers and interrupt, with the interrupt source set
   // in the cycle after the first difference
   task check_fault(string when, logic [GROUPS-1:0] expected_groups = '0);
-    logic [LANES-1:0] lane_irq;
     env.cycles(FAULT_SETTLE);
     if (!env.points.difference_seen) begin
       env.shared.error($sformatf("%s: the instances' compared outputs never differed", when));
@@ -339,10 +334,31 @@ class tb_bond_reg_tests extends tb_bond_tests;
 `endif
   endtask
 
+  // From a fault on, outputs are undefined until reset. The shell then follows lane 0's handshakes
+  // alone, so lane 1's inputs may break the stream rules that its own checkers assert, and a
+  // forced output of lane 1 upsets its own buffers. We turn assertions off until the reset, in
+  // every scope, because Verilator ignores the scope named.
+  task begin_fault();
+    env.points.fault_allowed = 1'b1;
+    env.stop_checking();
+    $assertoff(0, tb_bond_top.dut.u_lane1);
+  endtask
+
+  task end_fault();
+    fork
+      env.reset(random.between(1, 12), 1'b0);
+      begin
+        while (lane0.rst_n !== 1'b0) @(negedge lane0.clk);
+        $asserton(0, tb_bond_top.dut.u_lane1);
+      end
+    join
+    env.points.fault_allowed = 1'b0;
+    inject_fields = '{default: '0};
+  endtask
+
   // Reset after a fault, then both lanes exact again
   task reset_and_recover(string when);
-    env.reset(random.between(1, 12), 1'b0);
-    env.points.fault_allowed = 1'b0;
+    end_fault();
     check_shell_all({"after the reset that ends ", when});
     env.setup_tables(PROFILES - 1);
     random_stalls(20, 4);
@@ -360,7 +376,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // Shell registers, the windows' rules, lane-window injections and CLEAR_COUNTERS
   task test_registers();
     logic [APB_DATA_W-1:0] data;
-    logic [APB_DATA_W-1:0] value;
     logic [APB_ADDR_W-1:0] word;
     logic [APB_ADDR_W-1:0] shared_registers[$] = '{
         ADDR_ID,
@@ -379,7 +394,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
         12'h800,
         12'hFFC
     };
-    int entries[PROFILES];
 
     // Reset values
     check_shell_all("after reset");
@@ -554,7 +568,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
     logic [APB_DATA_W-1:0] value;
     logic [APB_DATA_W-1:0] capture;
     logic [DEC_USER_W-1:0] allowed;
-    int other = 1 - lane;
     int stage;
     int bank;
     int bit0;
@@ -576,13 +589,15 @@ class tb_bond_reg_tests extends tb_bond_tests;
     $display("cycle %0d: %s flip through lane %0d's window: stage %0d bank %0d bits %0d, %0d",
              bond.cycle, double_flip ? "double" : "single", lane, stage, bank, bit0, bit1);
     write_window(LANE0_WINDOW + lane, ADDR_ECC_INJECT, value);
-    if (lane == 0) check_lanes(ADDR_ECC_INJECT, value, '0, "ECC_INJECT armed in lane 0");
-    else check_lanes(ADDR_ECC_INJECT, '0, value, "ECC_INJECT armed in lane 1");
+    if (lane == 0)
+      check_lanes(ADDR_ECC_INJECT, value, inject_fields[1], "ECC_INJECT armed in lane 0");
+    else check_lanes(ADDR_ECC_INJECT, inject_fields[0], value, "ECC_INJECT armed in lane 1");
 
     allowed = DEC_USER_W'(1) << status_bit;
     env.lane_board[lane].ecc_open_candidates(allowed, 1'b0);
     for (int n = 0; n < 3; n++) env.submit_pair(clean_pair(-1, SIZE_BEATS));
     wait_disarmed(lane);
+    inject_fields[lane] = value & INJECT_FIELDS & ~(32'h1 << INJECT_ARM);
     env.lane_board[lane].ecc_close_candidates();
     env.drain();
     if (flagged(lane, status_bit) != 1)
@@ -609,20 +624,14 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.lane_board[lane].irq_expected[IRQ_ECC_CORRECTED] = 1'b1;
       capture = '0;
     end
-    if (lane == 0) begin
-      check_lanes(ADDR_ECC_CAPTURE, capture, '0, "ECC_CAPTURE", 32'h0000_FFFF);
-      check_lanes(ADDR_ECC_CORRECTED, APB_DATA_W'(env.lane_board[0].ecc_corrected), '0,
-                  "ECC_CORRECTED");
-      check_lanes(ADDR_ECC_UNCORRECT, APB_DATA_W'(env.lane_board[0].ecc_uncorrect), '0,
-                  "ECC_UNCORRECT");
-    end else begin
-      check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE", 32'h0000_FFFF);
-      check_lanes(ADDR_ECC_CORRECTED, '0, APB_DATA_W'(env.lane_board[1].ecc_corrected),
-                  "ECC_CORRECTED");
-      check_lanes(ADDR_ECC_UNCORRECT, '0, APB_DATA_W'(env.lane_board[1].ecc_uncorrect),
-                  "ECC_UNCORRECT");
-    end
-    check_lanes(ADDR_ECC_INJECT, '0, '0, "ECC_INJECT after the injection", 32'h1);
+    if (lane == 0) check_lanes(ADDR_ECC_CAPTURE, capture, '0, "ECC_CAPTURE", 32'h0000_FFFF);
+    else check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE", 32'h0000_FFFF);
+    check_lanes(ADDR_ECC_CORRECTED, APB_DATA_W'(env.lane_board[0].ecc_corrected),
+                APB_DATA_W'(env.lane_board[1].ecc_corrected), "ECC_CORRECTED");
+    check_lanes(ADDR_ECC_UNCORRECT, APB_DATA_W'(env.lane_board[0].ecc_uncorrect),
+                APB_DATA_W'(env.lane_board[1].ecc_uncorrect), "ECC_UNCORRECT");
+    check_lanes(ADDR_ECC_INJECT, inject_fields[0], inject_fields[1],
+                "ECC_INJECT after the injection");
     check_all();
     if (double_flip) begin
       env.write_register(ADDR_CTRL, 32'h1 << CTRL_CLEAR_ECC_CAPTURE);
@@ -674,7 +683,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
     int profile;
     int word;
     logic [APB_DATA_W-1:0] status;
-    logic [APB_DATA_W-1:0] data;
     env.setup_tables(PROFILES - 1);
     for (int round = 0; round < rounds; round++) begin
       random_stalls(20, 4);
@@ -690,7 +698,11 @@ class tb_bond_reg_tests extends tb_bond_tests;
       bank = 1 - env.shared.active_bank;
       profile = random.below(PROFILES);
       word = random.below(PROFILE_WORDS);
+      // The commit is requested once every descriptor made before it has been accepted
+      traffic_held = 1'b1;
+      while (!env.dec_desc.idle() || !env.enc_desc.idle()) env.cycles(1);
       env.commit_start();
+      traffic_held = 1'b0;
       for (int lane = 0; lane < LANES; lane++)
       env.check_at(env.lane_address(lane, env.table_address(bank, profile, word)), tb_table_word(
                    bank, profile, word), $sformatf("lane %0d table word during the commit", lane));
@@ -811,11 +823,11 @@ class tb_bond_reg_tests extends tb_bond_tests;
     int bit1 = random.between(CONTROL_DATA_BITS, width - 2);
     longint unsigned start;
     if (bit1 >= bit0) bit1++;
-    env.points.fault_allowed = 1'b1;
     value = inject_word(MEMORY_CONTROL, stage, 0, bit0, bit1, 1'b1);
     write_window(LANE1_WINDOW, ADDR_ECC_INJECT, value);
-    check_lanes(ADDR_ECC_INJECT, '0, value, "ECC_INJECT armed for a fatal flip in lane 1");
-    env.stop_checking();
+    check_lanes(ADDR_ECC_INJECT, inject_fields[0], value,
+                "ECC_INJECT armed for a fatal flip in lane 1");
+    begin_fault();
     $display(
         "cycle %0d: double flip armed in lane 1's stage %0d control word, outputs unchecked until reset",
         bond.cycle, stage);
@@ -869,8 +881,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     pair = clean_pair(-1, SIZE_ONE_BEAT);
     env.submit_pair(pair);
     while (!(bond.dec_out_tvalid === 1'b1 && bond.dec_out_tlast === 1'b1)) @(negedge lane0.clk);
-    env.points.fault_allowed = 1'b1;
-    env.stop_checking();
+    begin_fault();
     bond.force_lane1_dec_out_tready = 1'b1;
     @(negedge lane0.clk);
     bond.force_lane1_dec_out_tready = 1'b0;
@@ -892,8 +903,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     reset_and_recover("a fault on dec_out_tready");
 
     // psel: lane 1 sees no access
-    env.points.fault_allowed = 1'b1;
-    env.stop_checking();
+    begin_fault();
     bond.force_lane1_psel = 1'b1;
     env.check_at(at(BROADCAST, env.table_address(env.shared.active_bank, 0, 0)), tb_table_word(
                  env.shared.active_bank, 0, 0), "table word read with lane 1's psel low");
@@ -916,8 +926,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       traffic(0);
     join_none
     env.cycles(random.between(500, 1500));
-    env.points.fault_allowed = 1'b1;
-    env.stop_checking();
+    begin_fault();
     if (descriptor) begin
       force_lane1_descriptor();
     end else begin
@@ -944,16 +953,14 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.setup_tables(PROFILES - 1);
       env.submit_pair(clean_pair());
       env.cycles(random.between(0, 400));
-      env.points.fault_allowed = 1'b1;
-      env.stop_checking();
+      begin_fault();
       force_group(group);
       check_fault($sformatf("group %0d forced", group), GROUPS'(1) << group);
 
       // A difference in another group later leaves SHELL_FAULT as it was
       force_group((group + 1) % GROUPS);
       check_shell(SHELL_FAULT_OFFSET, "after a later difference in another group");
-      env.reset(random.between(1, 12), 1'b0);
-      env.points.fault_allowed = 1'b0;
+      end_fault();
       check_shell_all($sformatf("after the reset that ends the fault of group %0d", group));
     end
     reset_and_recover("the group faults");
