@@ -65,6 +65,7 @@ class tb_bond_env extends tb_env;
       lane_bus[lane].llr_tvalid <= 1'b0;
       lane_bus[lane].enc_in_tvalid <= 1'b0;
       lane_bus[lane].enc_in_tlast <= 1'b0;
+      lane_bus[lane].enc_in_tdata <= '0;
       lane_bus[lane].dec_out_tready <= 1'b0;
       lane_bus[lane].soft_out_tready <= 1'b0;
       lane_bus[lane].enc_out_tready <= 1'b0;
@@ -574,11 +575,9 @@ class tb_bond_env extends tb_env;
       check_at(ADDR_SHELL_LANE0_EARLY + BOND_ADDR_W'(4 * n), shared.has_statistics ? saturated(
                pairs.shell_counters[n]) : '0, names[n], '1, !shared.has_statistics);
     read_at(ADDR_SHELL_IRQ_STATUS, data);
-    if (data[SHELL_IRQ_SOURCES-1:1] !== pairs.shell_irq_expected[SHELL_IRQ_SOURCES-1:1])
+    if (data !== APB_DATA_W'(pairs.shell_irq_expected))
       shared.error($sformatf(
-                   "SHELL_IRQ_STATUS: framing sources expected 0x%02h seen 0x%02h",
-                   pairs.shell_irq_expected,
-                   data
+                   "SHELL_IRQ_STATUS: expected 0x%02h seen 0x%02h", pairs.shell_irq_expected, data
                    ));
     read_at(ADDR_SHELL_IRQ_ENABLE, enable);
     if (|(data & enable) && bus.irq !== 1'b1)

@@ -223,12 +223,19 @@ module tb_bond_top
   ))
   else failed("prdata unknown");
 
-  // The testbench drives the shared streams from a component per lane, kept in step
+  // The testbench drives the shared streams from a component per lane, kept in step. Without the
+  // encoder only lane 0's view offers a beat on enc_in.
   lanes_in_step :
   assert property (@(posedge clk) {
-    lane0.dec_out_tready, lane0.soft_out_tready, lane0.enc_in_tvalid, lane0.enc_in_tlast
+    lane0.dec_out_tready,
+    lane0.soft_out_tready,
+    ENCODER_EN && lane0.enc_in_tvalid,
+    ENCODER_EN && lane0.enc_in_tlast
   } === {
-    lane1.dec_out_tready, lane1.soft_out_tready, lane1.enc_in_tvalid, lane1.enc_in_tlast
+    lane1.dec_out_tready,
+    lane1.soft_out_tready,
+    ENCODER_EN && lane1.enc_in_tvalid,
+    ENCODER_EN && lane1.enc_in_tlast
   })
   else failed("testbench: the lane components of a shared stream are out of step");
 
