@@ -234,7 +234,8 @@ class tb_bond_tests;
 
   // Early, late and missing tlast on lane 0, on lane 1 and on both, at the boundaries of each
   // case, every one followed by a good pair. Missing means no tlast on slot N - 1 and a lone slot
-  // with tlast after a pause. Counters and interrupts are checked after each group.
+  // with tlast after a short pause or one longer than the pair latency. Counters and interrupts are
+  // checked after each group.
   task test_framing();
     int length;
     int shorten;
@@ -249,7 +250,8 @@ class tb_bond_tests;
       framing_pair(lanes, SHAPE_EARLY, -3);
       framing_pair(lanes, SHAPE_MISSING, 1);
       framing_pair(lanes, SHAPE_MISSING, DESKEW_SLACK + 6);
-      missing_pair(lanes);
+      missing_pair(lanes, random.between(20, 200));
+      missing_pair(lanes, env.pairs.latency_expected + 200);
       env.drain();
       env.check_counters();
     end
@@ -321,8 +323,9 @@ class tb_bond_tests;
     wait_queue_below(4);
   endtask
 
-  // No tlast on slot N - 1: the lane pauses after it, and then sends a lone slot with tlast
-  protected task missing_pair(int lanes);
+  // No tlast on slot N - 1: the lane pauses after it, and then sends a lone slot with tlast. A
+  // pause longer than the pair latency lets the pair leave before the lane's tlast comes.
+  protected task missing_pair(int lanes, int pause);
     tb_bond_pair pair;
     pair = good_pair(
         -1,
@@ -339,7 +342,7 @@ class tb_bond_tests;
     for (int lane = 0; lane < LANES; lane++) begin
       if (!lanes[lane]) continue;
       while (!env.lane_llr[lane].holding()) env.cycles(1);
-      env.cycles(random.between(20, 200));
+      env.cycles(pause);
       env.lane_llr[lane].release_hold();
     end
   endtask

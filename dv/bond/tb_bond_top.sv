@@ -104,13 +104,6 @@ module tb_bond_top
   assign lane1.soft_out_tdata = bond.soft_out_tdata[2*SOFT_BEAT_W-1:SOFT_BEAT_W];
 
   // Inside the instances
-`ifdef TB_BOND_PORTS_ONLY
-  assign bond.lane_llr_tvalid = '0;
-  assign bond.lane_llr_tready = '0;
-  assign bond.lane_llr_tlast = '0;
-  assign bond.lane_irq = '0;
-  assign bond.lane_advance = '1;
-`else
   assign bond.lane_llr_tvalid = {dut.u_lane1.llr_tvalid, dut.u_lane0.llr_tvalid};
   assign bond.lane_llr_tready = {dut.u_lane1.llr_tready, dut.u_lane0.llr_tready};
   assign bond.lane_llr_tlast = {dut.u_lane1.llr_tlast, dut.u_lane0.llr_tlast};
@@ -128,7 +121,7 @@ module tb_bond_top
   always @(bond.force_lane1_psel)
     if (bond.force_lane1_psel) force dut.u_lane1.psel = 1'b0;
     else release dut.u_lane1.psel;
-`endif
+
   assign lane0.advance = bond.lane_advance[0];
   assign lane1.advance = bond.lane_advance[1];
 
