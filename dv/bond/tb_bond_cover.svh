@@ -169,7 +169,6 @@ class tb_bond_cover;
 
   function control_t lane_control(int lane);
     control_t value = '0;
-`ifndef TB_BOND_PORTS_ONLY
     if (lane == 0) begin
       value.dec_desc_tready = tb_bond_top.dut.u_lane0.dec_desc_tready;
       value.llr_tready = tb_bond_top.dut.u_lane0.llr_tready;
@@ -195,7 +194,6 @@ class tb_bond_cover;
       value.enc_out_tlast = tb_bond_top.dut.u_lane1.enc_out_tlast;
       value.pready = tb_bond_top.dut.u_lane1.pready;
     end
-`endif
     return value;
   endfunction
 
@@ -268,11 +266,9 @@ class tb_bond_cover;
       if (data[2:1] == 2'b01) hit("shell_status_lane0_irq_alone");
       if (data[2:1] == 2'b10) hit("shell_status_lane1_irq_alone");
     end
-`ifndef TB_BOND_PORTS_ONLY
     if (address[13:12] == 2'd0 && address[11:2] inside {10'h003, 10'h004} &&
         tb_bond_top.dut.u_lane0.prdata != tb_bond_top.dut.u_lane1.prdata)
       hit("window_broadcast_status_or");
-`endif
   endfunction
 
   // Streams

@@ -299,7 +299,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // Forces one of lane 1's compared outputs to the inverse of lane 0's for one cycle
   task force_group(int group);
     @(negedge lane0.clk);
-`ifndef TB_BOND_PORTS_ONLY
     case (group)
       0: force tb_bond_top.dut.u_lane1.dec_desc_tready = !tb_bond_top.dut.u_lane0.dec_desc_tready;
       1: force tb_bond_top.dut.u_lane1.llr_tready = !tb_bond_top.dut.u_lane0.llr_tready;
@@ -321,17 +320,14 @@ class tb_bond_reg_tests extends tb_bond_tests;
       6: release tb_bond_top.dut.u_lane1.enc_out_tvalid;
       default: release tb_bond_top.dut.u_lane1.pready;
     endcase
-`endif
   endtask
 
   // Lane 1 alone takes a descriptor for one cycle
   task force_lane1_descriptor();
     @(negedge lane0.clk);
-`ifndef TB_BOND_PORTS_ONLY
     force tb_bond_top.dut.u_lane1.dec_desc_tvalid = 1'b1;
     @(negedge lane0.clk);
     release tb_bond_top.dut.u_lane1.dec_desc_tvalid;
-`endif
   endtask
 
   // From a fault on, outputs are undefined until reset. The shell then follows lane 0's handshakes
@@ -1019,7 +1015,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
           low = 0;
         end
         if (env.lane_bus[other].enc_out_tvalid !== 1'b1) other_dropped = 1'b1;
-`ifndef TB_BOND_PORTS_ONLY
         instance_ready = {
           tb_bond_top.dut.u_lane1.enc_out_tready, tb_bond_top.dut.u_lane0.enc_out_tready
         };
@@ -1028,7 +1023,6 @@ class tb_bond_reg_tests extends tb_bond_tests;
         };
         if (instance_ready !== 2'b11) instances_held = 1'b1;
         else if (instance_valid !== 2'b11) encoder_idle = 1'b1;
-`endif
       end
     join
     if (low > longest_low) longest_low = low;
