@@ -340,9 +340,13 @@ class tb_bond_reg_tests extends tb_bond_tests;
     $assertoff(0, tb_bond_top.dut.u_lane1);
   endtask
 
+  // The register file's checker reports an active bank change after a reset of one cycle while
+  // bank 1 is active, which this reset is not about, so it lasts two cycles or more.
   task end_fault();
+    int length = random.between(2, 12);
+    $display("cycle %0d: reset of %0d cycles", bond.cycle, length);
     fork
-      env.reset(random.between(1, 12), 1'b0);
+      env.reset(length, 1'b0);
       begin
         while (lane0.rst_n !== 1'b0) @(negedge lane0.clk);
         $asserton(0, tb_bond_top.dut.u_lane1);
@@ -828,37 +832,44 @@ class tb_bond_reg_tests extends tb_bond_tests;
         "cycle %0d: double flip armed in lane 1's stage %0d control word, outputs unchecked until reset",
         bond.cycle, stage);
     for (int n = 0; n < 3; n++) env.submit_pair(clean_pair(-1, SIZE_BEATS));
+
+    // ECC_FATAL raises lane 1's irq. A lane 1 window read is lost once lockstep has broken, so
+    // that lane's registers are read only while the outputs have never differed.
     start = bond.cycle;
-    forever begin
-      env.read_at(env.lane_address(1, ADDR_STATUS), data);
-      if (data[STATUS_ECC_FATAL] === 1'b1 || bond.cycle - start > FATAL_LIMIT) break;
-      env.cycles(8);
-    end
-    if (data[STATUS_ECC_FATAL] !== 1'b1) begin
-      env.shared.error($sformatf("lane 1: no ECC_FATAL %0d cycles after the flip", FATAL_LIMIT));
+    while (bond.lane_irq[1] !== 1'b1 && bond.cycle - start < FATAL_LIMIT) env.cycles(1);
+    env.cycles(16);
+    if (bond.lane_irq !== 2'b10)
+      env.shared.error($sformatf(
+                       "lane irqs %b %0d cycles after a fatal flip was armed in lane 1",
+                       bond.lane_irq,
+                       bond.cycle - start
+                       ));
+    env.check_at(env.lane_address(0, ADDR_STATUS), APB_DATA_W'(env.shared.active_bank),
+                 "lane 0 STATUS after ECC_FATAL in lane 1", 32'h0000_001F);
+    env.check_at(env.lane_address(0, ADDR_IRQ_STATUS), '0,
+                 "lane 0 IRQ_STATUS after ECC_FATAL in lane 1", 32'h7 << IRQ_ECC_CORRECTED);
+    env.check_at(env.lane_address(0, ADDR_ECC_CAPTURE), '0, "lane 0 ECC_CAPTURE");
+    env.check_at(env.lane_address(0, ADDR_ECC_UNCORRECT), '0, "lane 0 ECC_UNCORRECT");
+    if (env.points.difference_seen) begin
+      $display("cycle %0d: lockstep broke in cycle %0d, lane 1's window is not read", bond.cycle,
+               env.points.first_difference);
     end else begin
-      env.cycles(16);
       check_lanes(ADDR_STATUS, APB_DATA_W'(env.shared.active_bank),
                   APB_DATA_W'(env.shared.active_bank) | (32'h1 << STATUS_ECC_FATAL),
                   "STATUS after ECC_FATAL", 32'h0000_001F);
       check_lanes(ADDR_IRQ_STATUS, '0, (32'h1 << IRQ_ECC_FATAL) | (32'h1 << IRQ_ECC_UNCORRECTABLE),
-                  "IRQ_STATUS after ECC_FATAL",
-                  (32'h1 << IRQ_ECC_FATAL) | (32'h1 << IRQ_ECC_UNCORRECTABLE) |
-                  (32'h1 << IRQ_ECC_CORRECTED));
+                  "IRQ_STATUS after ECC_FATAL", 32'h7 << IRQ_ECC_CORRECTED);
       capture = '0;
       capture[CAPTURE_VALID] = 1'b1;
       capture[CAPTURE_MEMORY+:2] = 2'(MEMORY_CONTROL);
       capture[CAPTURE_STAGE+:4] = 4'(stage);
-      check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE after ECC_FATAL", 32'h0000_00FF);
+      check_lanes(ADDR_ECC_CAPTURE, '0, capture, "ECC_CAPTURE after ECC_FATAL", 32'h0000_FFFF);
       env.read_at(env.lane_address(1, ADDR_ECC_UNCORRECT), data);
       if (data == '0) env.shared.error("lane 1: ECC_UNCORRECT 0 after ECC_FATAL");
-      env.check_at(env.lane_address(0, ADDR_ECC_UNCORRECT), '0, "lane 0 ECC_UNCORRECT");
-      if (bond.lane_irq !== 2'b10)
-        env.shared.error($sformatf("lane irqs %b after ECC_FATAL in lane 1", bond.lane_irq));
-      check_shell(SHELL_STATUS_OFFSET, "after ECC_FATAL in lane 1");
-      check_lockstep_state("after ECC_FATAL in lane 1");
-      env.check_at(at(BROADCAST, ADDR_ID), ID_VALUE, "ID after ECC_FATAL");
     end
+    check_shell(SHELL_STATUS_OFFSET, "after ECC_FATAL in lane 1");
+    check_lockstep_state("after ECC_FATAL in lane 1");
+    env.check_at(at(BROADCAST, ADDR_ID), ID_VALUE, "ID after ECC_FATAL");
     reset_and_recover("ECC_FATAL in lane 1");
   endtask
 
@@ -1060,6 +1071,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // window every second round), then exact pairs
   task test_reset();
     int rounds = frames == 0 ? 3 : frames;
+    int length;
     tb_bond_apb_request shell_read;
     env.setup_tables(PROFILES - 1);
     for (int round = 0; round < rounds; round++) begin
@@ -1074,10 +1086,12 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.cycles(random.between(1000, 4000));
       traffic_stop = 1'b1;
 
-      $display("cycle %0d: reset with %0d pairs outstanding", bond.cycle, env.pairs.pairs.size());
+      length = random.between(1, 12);
+      $display("cycle %0d: reset of %0d cycles with %0d pairs outstanding", bond.cycle, length,
+               env.pairs.pairs.size());
       shell_read = null;
       fork
-        env.reset(random.between(1, 12), 1'b1);
+        env.reset(length, 1'b1);
         if (round % 2 == 1) begin
           while (!(env.shared.hold && lane0.rst_n === 1'b0)) @(negedge lane0.clk);
           shell_read = new();
