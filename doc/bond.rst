@@ -130,9 +130,11 @@ Only an unrecoverable fault in one lane breaks lockstep: an ECC_FATAL, an upset
 in control state that ECC does not cover, or a testbench force on one
 instance's input. Such a fault need not cause a difference. ECC corrections,
 uncorrectable data words, stage gating and soft output change data and flags
-only, so they never cause one. After a fault the shell follows lane 0's
-handshakes alone, and the outputs are undefined until reset, as after
-ECC_FATAL. APB keeps working.
+only, so they never cause one. After a fault the forks and the join follow lane 0's
+handshakes alone, the coded-output FIFOs still wait for room in both, and the
+outputs are undefined until reset, as after ECC_FATAL. APB keeps working for
+the broadcast window, lane 0's window and the shell registers. A lane 1 window
+access completes with lane 0, so its read data may be lost.
 
 Descriptor and information streams
 ----------------------------------
@@ -187,12 +189,15 @@ error never costs the other lane a frame, and every later pair is exact on
 both lanes.
 
 A lane that runs ahead of the other, or a gap on one lane alone, fills the
-deskew FIFO of the lane ahead. With both instances ready and each lane
-continuous, a lane is never held back while it is at most 64 slots ahead of
-the other, counting slots accepted on ``llr0`` and ``llr1``. A lane 65 or more
-slots ahead sees tready low until it is 64 ahead again. The deskew FIFO holds
-66 slots, the 64 of skew and two that cover the slot in flight and the
-registered room.
+deskew FIFO of the lane ahead. With both instances ready, a lane is never held
+back while it is at most 64 slots ahead of the other, counting slots accepted
+on ``llr0`` and ``llr1``. Its tready is low only while its deskew FIFO is full.
+With the other lane delivering a slot in every cycle, that happens when it is
+65 slots ahead, and only until it is 64 ahead again. While the other lane has
+no slot in the shell, the lane ahead takes up to 67 slots before its tready
+falls, 66 in the deskew FIFO and one in the framer's output register. The
+deskew FIFO holds 66 slots, the 64 of skew and two that cover the slot in
+flight and the registered room.
 
 Each lane's framing flags wait in a flag FIFO of 64 pairs. They are written
 into that lane's half of ``dec_out_tuser`` (TLAST_EARLY is bit 18, TLAST_MISSING
@@ -200,7 +205,9 @@ bit 19) on the pair's last beat, unless the lane's frame is the error frame of
 an invalid descriptor (DESC_INVALID, bit 17, set). In that beat they also set
 the lane's interrupt sources in SHELL_IRQ_STATUS and, with the statistics
 option, add one to the lane's counters. A flag that is dropped with an error
-frame is neither counted nor raised. The instances see no framing error, so
+frame is neither counted nor raised. The error frame of an invalid descriptor
+can leave on ``dec_out`` before a lane has delivered that pair's slots, and the
+pair's flags are then discarded when they arrive. The instances see no framing error, so
 their own TLAST_EARLY, TLAST_MISSING, DEC_EARLY and DEC_MISSING stay zero. A
 framer waits at the end of a pair while its flag FIFO holds 64 pairs, which
 only a long run of short or error frames in flight reaches.
@@ -218,7 +225,9 @@ mappers take slots at the same average rate and only the timing of their
 stalls differs. With the encoders running back to back, one mapper can hold its
 tready low for up to 64 cycles while the other mapper's tvalid stays high in
 every cycle. A stall of 65 cycles or more fills that FIFO, stops both encoders
-and reaches the other mapper. Each FIFO holds 66 slots for the same reasons as
+and reaches the other mapper. The 64 cycles hold from FIFOs that are being
+drained as fast as they fill. A stall leaves its lane's FIFO holding the slots
+it took, and the slack comes back only as the encoders pause. Each FIFO holds 66 slots for the same reasons as
 the deskew FIFO.
 
 Address windows

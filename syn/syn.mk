@@ -30,10 +30,10 @@ SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*
 check-flow-home:
 	@test -d "$(ASAP7)" || { echo "FLOW_HOME does not hold the asap7 platform"; exit 1; }
 
-# $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES)
+# $(call syn_build,SIZE,TOP,KEPT,TARGET,BOXES[,LIST]); LIST replaces the size's file list
 define syn_build
 $(SYN_BUILD)/$(1)/$(2)/$(2).v: $(SYN_DEPENDS) | check-flow-home
-	$$(call synth_run,$(2),$($(1).list),$$(@D),$(3),$(5))
+	$$(call synth_run,$(2),$(or $(6),$($(1).list)),$$(@D),$(3),$(5))
 
 ifneq ($(4),)
 .PHONY: $(4)
@@ -45,6 +45,37 @@ endef
 
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))))
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
+
+# The bonded block's shell units alone at full size. Their list holds the package of the single
+# instance and the bonded block's package, interfaces and units.
+BOND_SYN_UNITS := hv_bond_apb hv_bond_regs
+BOND_SYN_FILES := rtl/hv_pkg.sv rtl/hv_bond_pkg.sv rtl/hv_apb_if.sv rtl/hv_bond_event_if.sv \
+  $(BOND_SYN_UNITS:%=rtl/%.sv)
+bond.list := $(SYN_BUILD)/bond/sources.f
+
+$(bond.list): $(BOND_SYN_FILES)
+	@mkdir -p $(@D)
+	@printf '%s\n' $^ > $@
+
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(call syn_build,bond,$(unit),,synth-$(unit))))
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(SYN_BUILD)/bond/$(unit)/$(unit).v: $(bond.list)))
+
+# The bonded block's two LLR lanes, join and status merge at full size, each kept whole, through the
+# flat-port wrapper of their unit test. A unit alone would take its stream interfaces at their
+# default width of 8 bits.
+BOND_LANE_SYN_TOP := bond_lane_top
+BOND_LANE_SYN_LIST := dv/bond_lane/bond_lane.f
+BOND_LANE_SYN_KEPT := hv_bond_llr_lane hv_bond_join hv_bond_status
+BOND_LANE_SYN_DIR := $(SYN_BUILD)/full/$(BOND_LANE_SYN_TOP)
+$(eval $(call syn_build,full,$(BOND_LANE_SYN_TOP),$(BOND_LANE_SYN_KEPT),,,$(BOND_LANE_SYN_LIST)))
+$(BOND_LANE_SYN_DIR)/$(BOND_LANE_SYN_TOP).v: $(BOND_LANE_SYN_LIST) dv/bond_lane/bond_lane_rtl.f \
+  dv/bond_lane/bond_lane_top.sv
+
+.PHONY: synth-bond_lane
+synth-bond_lane: $(BOND_LANE_SYN_DIR)/$(BOND_LANE_SYN_TOP).v
+	@echo "two LLR lanes, join and status merge at the full size:"
+	@$(call synth_summary,$(BOND_LANE_SYN_DIR))
+	$(call synth_units,$(BOND_LANE_SYN_DIR))
 
 # One window bank through the RAM wrapper at each part width, once as flops and once as the
 # register-file macros that the wrapper tiles past its flop limit. The macro builds read a copy of
@@ -112,6 +143,39 @@ synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
 	$(call synth_units,$(SYN_BUILD)/full/$(SYN_TOP))
 	@echo "hv_stage, each of 12:"
 	@$(call synth_summary,$(SYN_BUILD)/full/hv_stage)
+
+# The bonded block at full size: the fork and the coded-output FIFO alone, and the shell around two
+# instances that are black boxes here. The instances' own figures are those of make synth. A top's
+# interface ports would take the interface's default widths, so the FIFO is synthesized inside a
+# wrapper with flat ports.
+bond.list := rtl/hv_fec_bond.f
+bond_alone.list := syn/hv_bond_alone.f
+BOND_SYN_TOP := hv_fec_bond
+BOND_SYN_KEPT := hv_bond_apb hv_bond_regs hv_bond_lockstep hv_bond_llr_lane hv_bond_join \
+  hv_bond_status hv_bond_fork hv_bond_enc_out
+hv_bond_fork.alone := hv_bond_fork
+hv_bond_enc_out.alone := hv_bond_enc_out_alone
+BOND_SYN_UNITS := hv_bond_fork hv_bond_enc_out
+
+$(eval $(call syn_build,bond,$(BOND_SYN_TOP),$(BOND_SYN_KEPT),,$(SYN_TOP)))
+
+# $(call bond_unit_build,UNIT)
+define bond_unit_build
+$(call syn_build,bond_alone,$($(1).alone),,,)
+$(SYN_BUILD)/bond_alone/$($(1).alone)/$($(1).alone).v: $(bond_alone.list) syn/hv_bond_enc_out_alone.sv
+
+.PHONY: synth-$(1)
+synth-$(1): $(SYN_BUILD)/bond_alone/$($(1).alone)/$($(1).alone).v
+	@echo "$(1) at the full size:"
+	@$$(call synth_summary,$(SYN_BUILD)/bond_alone/$($(1).alone))
+endef
+$(foreach unit,$(BOND_SYN_UNITS),$(eval $(call bond_unit_build,$(unit))))
+
+.PHONY: synth-bond
+synth-bond: $(SYN_BUILD)/bond/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
+	@echo "$(BOND_SYN_TOP) at the full size, instances apart:"
+	@$(call synth_summary,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
+	$(call synth_units,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
 
 # The stage and the top at full size without the ECC option, for the cost of the option
 NO_ECC_BUILD := $(SYN_BUILD)/full_no_ecc
