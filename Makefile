@@ -137,6 +137,9 @@ verilator_run = $(1)/V$(2) +verilator+seed+$(3) +verilator+rand+reset+2 \
 # $(call expect_pass,COMMAND,LOG): passes only if COMMAND exits 0 and prints a line PASS
 expect_pass = { $(1); } > $(2) 2>&1 && grep -qx PASS $(2) || { tail -n 20 $(2); echo "FAIL: $(2)"; exit 1; }
 
+# The C++ reference model without its command-line harness, which the testbenches call through DPI-C
+TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
+
 # Any source or test input can change a model
 TEST_DEPENDS := $(SV_FILES) $(MACRO_MODELS) $(wildcard rtl/*.f rtl/*/*.f rtl/lint/*.vlt dv/*/*.f \
   dv/*/*.vlt dv/*/*.cpp dv/*/*.h)

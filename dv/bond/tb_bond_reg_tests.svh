@@ -332,12 +332,18 @@ class tb_bond_reg_tests extends tb_bond_tests;
 
   // From a fault on, outputs are undefined until reset. The shell then follows lane 0's handshakes
   // alone, so lane 1's inputs may break the stream rules that its own checkers assert, and a
-  // forced output of lane 1 upsets its own buffers. We turn assertions off until the reset, in
-  // every scope, because Verilator ignores the scope named.
+  // forced output of lane 1 upsets its own buffers. The merged outputs then need not hold their
+  // payload or carry known data, so the shell's checkers and the port rules on payloads are off
+  // as well until the reset. Verilator ignores the scope named and turns every assertion off.
   task begin_fault();
     env.points.fault_allowed = 1'b1;
     env.stop_checking();
-    $assertoff(0, tb_bond_top.dut.u_lane1);
+    $assertoff(0, tb_bond_top.dut);
+    $assertoff(0, tb_bond_top.dec_out_held);
+    $assertoff(0, tb_bond_top.soft_out_held);
+    $assertoff(0, tb_bond_top.enc_out0_held);
+    $assertoff(0, tb_bond_top.enc_out1_held);
+    $assertoff(0, tb_bond_top.payload_known);
   endtask
 
   // The register file's checker reports an active bank change after a reset of one cycle while
@@ -349,7 +355,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.reset(length, 1'b0);
       begin
         while (lane0.rst_n !== 1'b0) @(negedge lane0.clk);
-        $asserton(0, tb_bond_top.dut.u_lane1);
+        $asserton(0, tb_bond_top);
       end
     join
     env.points.fault_allowed = 1'b0;

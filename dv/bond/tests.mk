@@ -1,26 +1,21 @@
-# Bonded block's testbench: one Verilator model per build of hv_fec_bond serves every test of that
-# build. This file is read before dv/tb/tests.mk, so what it takes from there is expanded late.
+# Bonded block's testbench. Every run compiles and runs in the simulator, which reads the bonded
+# block in seconds, where a Verilator model of it took 27 CPU-minutes to build at the layout size.
+# The shell's lines and branches are counted by its unit tests. This file is read before
+# dv/tb/tests.mk, so what it takes from there is expanded late.
 
 TB_BOND_DIR := $(BUILD)/tb_bond
 TB_BOND_TIMEOUT := 900
-
-# The builds of the block, unless the Makefile names them
-bond.files ?= rtl/hv_fec_bond.f
-bond.checks ?= rtl/check/hv_check_bond.f
-bond_layout.files ?= rtl/hv_fec_bond_layout.f
-bond_layout.checks ?= rtl/check/hv_check_bond.f
-bond_options_off.files ?= rtl/hv_fec_bond.f
-bond_options_off.checks ?= rtl/check/hv_check_bond.f
 
 # Testbench, the single instance's interface and package among it, and the model library with the
 # single instance's calls compiled into the shell's
 TB_BOND_SV := dv/tb/tb_fec_if.sv dv/tb/tb_pkg.sv dv/bond/tb_bond_if.sv dv/bond/tb_bond_pkg.sv \
   dv/bond/tb_bond_top.sv
-TB_BOND_DPI = dv/bond/tb_bond_dpi.cpp $(TB_MODEL)
-tb_bond_sources = $(MACRO_MODELS) $(tb_bond.$(1).defines) -f $($(1).files) -f $($(1).checks) \
-  +incdir+dv/tb +incdir+dv/bond $(TB_BOND_SV)
+TB_BOND_DPI := dv/bond/tb_bond_dpi.cpp $(TB_MODEL)
+tb_bond_sources = $(MACRO_MODELS) $(tb_bond.$(1).defines) $(tb_bond.$(1).params) -f $($(1).files) \
+  -f $($(1).checks) +incdir+dv/tb +incdir+dv/bond $(TB_BOND_SV)
 
-# Builds: file list, testbench parameters and defines, profile column of the manifest, test prefix
+# Builds (file lists and checkers from the Makefile): testbench parameters and defines, profile
+# column of the manifest, test prefix
 TB_BOND_BUILDS := bond bond_layout bond_options_off
 tb_bond.bond.prefix := tb_bond_
 tb_bond.bond.profiles := full
@@ -37,27 +32,8 @@ TB_BOND_RUNS_bond := throughput:201
 TB_BOND_RUNS_bond_layout := random:211 skew:212 framing:213 invalid:214 latency:215
 TB_BOND_RUNS_bond_options_off := random:221
 
-# Each stage is verilated once as a hierarchical block, as in the single instance's testbench,
-# and the verilation waits for a memory slot
-TB_BOND_VERILATOR_FLAGS = --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
-  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_bond_top)
-TB_BOND_COVERAGE_BUILDS := bond_layout bond_options_off
-tb_bond_coverage = $(if $(filter $(1),$(TB_BOND_COVERAGE_BUILDS)),--coverage-line)
-
-# $(call tb_bond_build,BUILD)
-define tb_bond_build
-$(TB_BOND_DIR)/$(1)/Vtb_bond_top: $(TEST_DEPENDS) dv/bond/tests.mk
-	@mkdir -p $(TB_BOND_DIR)/$(1)
-	@echo "verilating tb_bond_top of the $(1) build"
-	@start=$$$$(date +%s); { $(HEAVY) $$(VERILATOR) $$(TB_BOND_VERILATOR_FLAGS) \
-	    $(call tb_bond_coverage,$(1)) -j $$(JOBS) --Mdir $(TB_BOND_DIR)/$(1) --top-module tb_bond_top \
-	    $$(tb_bond.$(1).params) dv/bond/tb_bond_top.vlt $$(call tb_bond_sources,$(1)) $$(TB_BOND_DPI) && \
-	  $(HEAVY) $$(MAKE) --no-print-directory -C $(TB_BOND_DIR)/$(1) -f Vtb_bond_top_hier.mk hier_verilation && \
-	  $$(MAKE) --no-print-directory -C $(TB_BOND_DIR)/$(1) -f Vtb_bond_top_hier.mk hier_build \
-	    OPT_SLOW=-O0 OPT_FAST=-O1; } > $(TB_BOND_DIR)/$(1)-build.log 2>&1 || \
-	  { tail -n 40 $(TB_BOND_DIR)/$(1)-build.log; exit 1; }; \
-	  echo "built   tb_bond_top of the $(1) build ($$$$(($$$$(date +%s) - start)) s)"
-
+# $(call tb_bond_profiles,BUILD)
+define tb_bond_profiles
 $(TB_BOND_DIR)/profiles-$(1).txt: dv/tests/cases/profiles/manifest.tsv $(wildcard dv/tests/cases/profiles/*.hex)
 	@mkdir -p $(TB_BOND_DIR)
 	awk -F'\t' -v dir=dv/tests/cases/profiles '$$$$2 == "$(tb_bond.$(1).profiles)" { print dir "/" $$$$1 ".hex" }' $$< > $$@
@@ -67,16 +43,15 @@ endef
 # $(call tb_bond_test,BUILD,TEST,SEED)
 define tb_bond_test
 TESTS += $(tb_bond.$(1).prefix)$(2)
-TB_NO_COVERAGE += $(if $(call tb_bond_coverage,$(1)),,$(tb_bond.$(1).prefix)$(2))
+TB_NO_COVERAGE += $(tb_bond.$(1).prefix)$(2)
 .PHONY: test-$(tb_bond.$(1).prefix)$(2)
-$(call test_status,$(tb_bond.$(1).prefix)$(2)): $(TB_BOND_DIR)/$(1)/Vtb_bond_top $(TB_BOND_DIR)/profiles-$(1).txt
-$(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/$(1)/Vtb_bond_top \
-  $(TB_BOND_DIR)/profiles-$(1).txt,timeout $(TB_BOND_TIMEOUT) $(call verilator_run,$(TB_BOND_DIR)/$(1),tb_bond_top,$(3),$(call \
-  coverage_file,$(tb_bond.$(1).prefix)$(2),$(3))) +test=$(2) +seed=$(3) \
-  +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
+$(call test_status,$(tb_bond.$(1).prefix)$(2)): $(TB_BOND_DIR)/profiles-$(1).txt
+$(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/profiles-$(1).txt,timeout \
+  $(TB_BOND_TIMEOUT) $(call sim_run,$(call tb_bond_sources,$(1)) $(TB_BOND_DPI),tb_bond_top,$(3)) \
+  +test=$(2) +seed=$(3) +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
 endef
 
-$(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_build,$(build))) \
+$(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_profiles,$(build))) \
   $(foreach run,$(TB_BOND_RUNS_$(build)), \
     $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
 
