@@ -69,7 +69,8 @@ enc_out1_*         -      -           coded slots of lane 1, as ``enc_out0_*``
 Every stream follows the AXI4-Stream rules of the interface specification.
 Descriptors use its 64-bit format. The two instances are ``u_lane0`` and
 ``u_lane1``, and a testbench may observe their ports and internal ``advance``
-signals and force their inputs.
+signals. Every input pin of an instance has a net of its own, so a testbench
+can also force one instance's input alone.
 
 Pairs and beats
 ---------------

@@ -117,6 +117,24 @@ module hv_fec_bond
   logic [LANES-1:0][LLR_SLOT_W-1:0] join_llr_tdata;
   logic join_llr_tlast;
 
+  // Inputs that both instances share, one net per instance, so that a testbench can force one
+  // instance's pin alone
+  logic [LANES-1:0][DESC_W-1:0] lane_dec_desc_tdata;
+  logic [LANES-1:0] lane_llr_tvalid;
+  logic [LANES-1:0] lane_llr_tlast;
+  logic [LANES-1:0] lane_dec_out_tready;
+  logic [LANES-1:0] lane_soft_out_tready;
+  logic [LANES-1:0][DESC_W-1:0] lane_enc_desc_tdata;
+  logic [LANES-1:0] lane_enc_in_tlast;
+
+  assign lane_dec_desc_tdata = {LANES{dec_desc_tdata}};
+  assign lane_llr_tvalid = {LANES{join_llr_tvalid}};
+  assign lane_llr_tlast = {LANES{join_llr_tlast}};
+  assign lane_dec_out_tready = {LANES{dec_out_tready}};
+  assign lane_soft_out_tready = {LANES{soft_out_tready}};
+  assign lane_enc_desc_tdata = {LANES{enc_desc_tdata}};
+  assign lane_enc_in_tlast = {LANES{enc_in_tlast}};
+
   hv_apb_if #(.ADDR_W(APB_ADDR_W)) lane0_apb ();
   hv_apb_if #(.ADDR_W(APB_ADDR_W)) lane1_apb ();
   hv_apb_if #(.ADDR_W(APB_ADDR_W)) shell_apb ();
@@ -153,27 +171,27 @@ module hv_fec_bond
       .irq            (lane_irq[0]),
       .dec_desc_tvalid(lane_dec_desc_tvalid[0]),
       .dec_desc_tready(lane_dec_desc_tready[0]),
-      .dec_desc_tdata (dec_desc_tdata),
-      .llr_tvalid     (join_llr_tvalid),
+      .dec_desc_tdata (lane_dec_desc_tdata[0]),
+      .llr_tvalid     (lane_llr_tvalid[0]),
       .llr_tready     (lane_llr_tready[0]),
       .llr_tdata      (join_llr_tdata[0]),
-      .llr_tlast      (join_llr_tlast),
+      .llr_tlast      (lane_llr_tlast[0]),
       .dec_out_tvalid (lane_dec_out_tvalid[0]),
-      .dec_out_tready (dec_out_tready),
+      .dec_out_tready (lane_dec_out_tready[0]),
       .dec_out_tdata  (lane_dec_out_tdata[0]),
       .dec_out_tlast  (lane_dec_out_tlast[0]),
       .dec_out_tuser  (lane_dec_out_tuser[0]),
       .soft_out_tvalid(lane_soft_out_tvalid[0]),
-      .soft_out_tready(soft_out_tready),
+      .soft_out_tready(lane_soft_out_tready[0]),
       .soft_out_tdata (lane_soft_out_tdata[0]),
       .soft_out_tlast (lane_soft_out_tlast[0]),
       .enc_desc_tvalid(lane_enc_desc_tvalid[0]),
       .enc_desc_tready(lane_enc_desc_tready[0]),
-      .enc_desc_tdata (enc_desc_tdata),
+      .enc_desc_tdata (lane_enc_desc_tdata[0]),
       .enc_in_tvalid  (lane_enc_in_tvalid[0]),
       .enc_in_tready  (lane_enc_in_tready[0]),
       .enc_in_tdata   (enc_in_tdata[BEAT_W-1:0]),
-      .enc_in_tlast   (enc_in_tlast),
+      .enc_in_tlast   (lane_enc_in_tlast[0]),
       .enc_out_tvalid (lane0_coded.tvalid),
       .enc_out_tready (lane0_coded.tready),
       .enc_out_tdata  (lane0_coded.tdata),
@@ -203,27 +221,27 @@ module hv_fec_bond
       .irq            (lane_irq[1]),
       .dec_desc_tvalid(lane_dec_desc_tvalid[1]),
       .dec_desc_tready(lane_dec_desc_tready[1]),
-      .dec_desc_tdata (dec_desc_tdata),
-      .llr_tvalid     (join_llr_tvalid),
+      .dec_desc_tdata (lane_dec_desc_tdata[1]),
+      .llr_tvalid     (lane_llr_tvalid[1]),
       .llr_tready     (lane_llr_tready[1]),
       .llr_tdata      (join_llr_tdata[1]),
-      .llr_tlast      (join_llr_tlast),
+      .llr_tlast      (lane_llr_tlast[1]),
       .dec_out_tvalid (lane_dec_out_tvalid[1]),
-      .dec_out_tready (dec_out_tready),
+      .dec_out_tready (lane_dec_out_tready[1]),
       .dec_out_tdata  (lane_dec_out_tdata[1]),
       .dec_out_tlast  (lane_dec_out_tlast[1]),
       .dec_out_tuser  (lane_dec_out_tuser[1]),
       .soft_out_tvalid(lane_soft_out_tvalid[1]),
-      .soft_out_tready(soft_out_tready),
+      .soft_out_tready(lane_soft_out_tready[1]),
       .soft_out_tdata (lane_soft_out_tdata[1]),
       .soft_out_tlast (lane_soft_out_tlast[1]),
       .enc_desc_tvalid(lane_enc_desc_tvalid[1]),
       .enc_desc_tready(lane_enc_desc_tready[1]),
-      .enc_desc_tdata (enc_desc_tdata),
+      .enc_desc_tdata (lane_enc_desc_tdata[1]),
       .enc_in_tvalid  (lane_enc_in_tvalid[1]),
       .enc_in_tready  (lane_enc_in_tready[1]),
       .enc_in_tdata   (enc_in_tdata[BOND_BEAT_W-1:BEAT_W]),
-      .enc_in_tlast   (enc_in_tlast),
+      .enc_in_tlast   (lane_enc_in_tlast[1]),
       .enc_out_tvalid (lane1_coded.tvalid),
       .enc_out_tready (lane1_coded.tready),
       .enc_out_tdata  (lane1_coded.tdata),
