@@ -135,6 +135,15 @@ top-level runs are listed as `test:seed` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
 and of every conditional operator as branches.
 
+The bonded block's testbench (`dv/bond/README.rst`) runs every test in the
+simulator, which reads the bonded block in seconds, where a Verilator model of
+it took 27 CPU-minutes to build at the layout size. Its runs are listed in
+`dv/bond/tests.mk`, sixteen of them: twelve on the layout build, three on the
+options-off build at the layout size and one at full size. The shell's units
+have unit tests of their own (`dv/bond_shell`, `dv/bond_lane`, `dv/bond_top`),
+which run in Verilator with coverage and in the simulator, so the shell's lines
+and branches are counted there.
+
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
 run at once (`HEAVY_SLOTS`). A bonded build flattens both instances, 24 stages,
@@ -167,6 +176,11 @@ slow corner and 3.125 ns.
 | stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
 | stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
 | stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 288,653,438 gated against 291,121,706 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,150,158 against 102,701,166 (-9.3%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "gate switching" lines of the log; the test fails unless the gated frames toggle fewer bits and skip the stage-slots that the model gives them) |
+| bonded block: input utilization at full size, cycles in which a slot pair passes to the instances, back-to-back pairs of 256 slots, random profile per pair, outputs ready, no lane skew (requirement: at least 98%) | 100.00%, 3,072 slot pairs in 3,072 cycles | `make test-tb_bond_throughput` |
+| bonded block: latency from the pair's last slot on the later lane to its tlast beat (specification: L + 2) | 978 cycles on every pair at full size, 594 at the layout size | `make test-tb_bond_throughput`, `make test-tb_bond_layout_latency` |
+| bonded block: shell at full size, instances as black boxes | 27,401 cells, 12,381 um2, slack +179 ps, on lane 1's `llr_tready` through the join and the framer into the deskew FIFO's count; each LLR lane 10,634 cells and 4,927 um2 with 12 register-file macros | `make synth-bond`, `make synth-bond_lane` |
+| bonded block: shell units alone at full size | `hv_bond_apb` 240 cells, +1,252 ps; `hv_bond_regs` 954 cells, +1,853 ps; `hv_bond_fork` 4 cells, +1,716 ps; `hv_bond_enc_out` 1,788 cells, 1,100 um2, +1,368 ps | `make synth-UNIT` |
+| bonded block: payload at 320 MHz, rate 7/8 (k_slot = 126), no shortening, every cycle used (specification's formula, no target) | 80.13 Gb/s at N = 4,096 and m_s = 26, 79.40 Gb/s at m_s = 63, at most 71.0 Gb/s with 256-slot frames | `doc/bond.rst` |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
@@ -176,6 +190,8 @@ slow corner and 3.125 ns.
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
+| layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,202.1/+35.2, +1,542.3/+35.1 (1,477 cells). `bond_lane_top` misses hold: +1,230.6/-136.1, +1,644.0/-64.1 (19,384 cells, 8 macros), see the known issues. `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_regs` +562.5/+54.2, +1,436.9/+36.2; `hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
+| `hv_stage` before and after its record memories and ECC logic moved into `hv_record_store` and `hv_stage_ecc` | the same 747,002 cells, 128,171 um2 and +161 ps at full size, and the two synthesized netlists proved equal register by register at full size and at the layout size | `make synth-hv_stage`, `make equiv-earlier-hv_stage`, `make equiv-earlier-layout-hv_stage` |
 | formal proofs | 41 of 41 pass (38 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
@@ -239,6 +255,24 @@ build (three also on the full build, one on the options-off build), the
 register, back-end and scheduler tests, the cover points and twelve mutants
 came with it.
 
+The stage was then split: its check-record and control memories with their
+codewords moved into `hv_record_store` and its ECC injection latch and event
+logic into `hv_stage_ecc`, joined to it by `hv_inject_if` and
+`hv_record_found_if`, with no change of function, and the synthesized stage
+before and after was proved equal. The SECDED encoder and decoder now take
+each Hamming position from one function of the primitive package, the
+switching test checks its gated and ungated totals and the skipped stage-slots
+before its verdict, and the full-size single-flip ECC run keeps only the
+injections that the full size alone reaches, the sweep over every stage having
+moved to the layout build.
+
+The bonded block followed: `hv_fec_bond` with its package, five interfaces and
+nine shell units, `doc/bond.rst`, the shell's register header
+`sw/hv_fec_bond_regs.h`, the bonded model (`dv/model/hv_bond.cpp`), sixteen
+top-level runs in the simulator, three unit tests, a proof of the lane framer,
+the design review's findings 25 to 29, twelve mutants, the shell's synthesis
+and its layout in three wrappers.
+
 The results table was filled from the targets it names, run on the RTL with
 stage gating, except the full-size synthesis of `hv_shift_net` and
 `hv_encoder`, the layouts of `hv_llr_ingress`, `hv_encoder` and `hv_cn_array`,
@@ -290,11 +324,27 @@ Known issues, none of which corrupts data or hangs the block (details in
 - The top-level and stage test models pass Verilator an empty hierarchical
   parameters file, a workaround for a defect of Verilator 5.052 that otherwise
   builds the parameterized stage into the top model a second time. It should go once Verilator links such blocks by itself.
+- The bonded block's lane wrapper `bond_lane_top` routes clean and is proved
+  equal to its RTL, but misses hold at the layout size (-136.1 ps at WC, -64.1
+  ps at BC) on paths from its inputs, because the clock tree delays its
+  registers by 240 to 270 ps while the inputs may change 50 ps after the clock,
+  and hold repair stopped at its buffer limit twice. The other two shell
+  layouts pass.
+- The bonded block's top-level runs use the simulator only and count no line
+  coverage. The shell's lines and branches come from its unit tests.
+- The Verilator lint runs on the layout bonded build only. The full-size and
+  options-off bonded builds take about 18 GB in it, and slang and the design
+  rules read them instead.
+- While the other lane has no slot in the shell, a lane takes up to 67 slots
+  before its tready falls, and after a lockstep fault lane 1's window may lose
+  read data until reset.
+- The mutant table holds its two waived rows, and two more lines of the shell
+  registers would give equivalent faults, so a later draw must leave them out.
 
 Not run:
 
-- CI on all eight cores with stage gating. The timed runs used six cores and
-  two cores side by side (see the results table).
+- CI on all eight cores with stage gating or the bonded block. The timed runs
+  used six cores and two cores side by side (see the results table).
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
@@ -302,3 +352,7 @@ Not run:
 - Line and branch coverage of the full-size top-level model, which would double
   its build. A full-size coverage build run by hand hit the same points as the
   layout and options-off builds.
+- A gate-level run of the bonded block, and a start from X of its synthesized
+  netlist. The bonded runs start from X at the RTL in the simulator.
+- The Verilator lint of the full-size and options-off bonded builds (see the
+  known issues).
