@@ -40,13 +40,14 @@ $(TB_BOND_DIR)/profiles-$(1).txt: dv/tests/cases/profiles/manifest.tsv $(wildcar
 	@test -s $$@ || { echo "no $(tb_bond.$(1).profiles) profile in $$<"; rm -f $$@; exit 1; }
 endef
 
-# $(call tb_bond_test,BUILD,TEST,SEED)
+# $(call tb_bond_test,BUILD,TEST,SEED). A run of the bonded block takes up to 2.5 GB in the
+# simulator, so it waits for one of the lint's memory slots like a lint or a verilation.
 define tb_bond_test
 TESTS += $(tb_bond.$(1).prefix)$(2)
 TB_NO_COVERAGE += $(tb_bond.$(1).prefix)$(2)
 .PHONY: test-$(tb_bond.$(1).prefix)$(2)
 $(call test_status,$(tb_bond.$(1).prefix)$(2)): $(TB_BOND_DIR)/profiles-$(1).txt
-$(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/profiles-$(1).txt,timeout \
+$(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/profiles-$(1).txt,$(HEAVY) timeout \
   $(TB_BOND_TIMEOUT) $(call sim_run,$(call tb_bond_sources,$(1)) $(TB_BOND_DPI),tb_bond_top,$(3)) \
   +test=$(2) +seed=$(3) +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
 endef
