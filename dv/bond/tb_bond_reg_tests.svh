@@ -837,6 +837,8 @@ class tb_bond_reg_tests extends tb_bond_tests;
     // that lane's registers are read only while the outputs have never differed.
     start = bond.cycle;
     while (bond.lane_irq[1] !== 1'b1 && bond.cycle - start < FATAL_LIMIT) env.cycles(1);
+    $display("cycle %0d: lane 1's irq rose %0d cycles after the arm", bond.cycle,
+             bond.cycle - start);
     env.cycles(16);
     if (bond.lane_irq !== 2'b10)
       env.shared.error($sformatf(
@@ -1001,6 +1003,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     bit encoder_idle = 1'b0;
     logic [LANES-1:0] instance_ready;
     logic [LANES-1:0] instance_valid;
+    string encoders;
 
     for (int n = 0; n < 2; n++)
       env.submit_enc_pair(env.make_enc_pair(profile, STALL_FRAME, 0, SHAPE_NORMAL, 0));
@@ -1037,18 +1040,20 @@ class tb_bond_reg_tests extends tb_bond_tests;
       end
     join
     if (low > longest_low) longest_low = low;
+    encoders = encoder_idle ? "paused" : "ran";
     $display(
         "cycle %0d: enc_out%0d tready low for %0d cycles: enc_out%0d tvalid %s, instances' tready %s",
-        bond.cycle, lane, longest_low, other, other_dropped ? "fell" : "stayed high",
-        instances_held ? "fell" : "stayed high");
+        bond.cycle, lane, longest_low, other, outcome(other_dropped), outcome(instances_held));
     if (longest_low != length || lane_empty || encoder_idle)
       env.shared.error($sformatf(
-                       "testbench: the stall of enc_out%0d lasted %0d cycles (%0d made), with its tvalid %s and the encoders %s",
+                       "testbench: the stall of enc_out%0d lasted %0d cycles (%0d made), its tvalid %s, the encoders %s",
                        lane,
                        longest_low,
                        length,
-                       lane_empty ? "falling" : "high",
-                       encoder_idle ? "idle in some cycle" : "running"
+                       outcome(
+                           lane_empty
+                       ),
+                       encoder_idle ? "paused" : "ran"
                        ));
     if (length <= ENC_OUT_SLACK && other_dropped)
       env.shared.error(
@@ -1063,6 +1068,11 @@ class tb_bond_reg_tests extends tb_bond_tests;
                        ));
     env.drain();
   endtask
+
+  function string outcome(bit fell);
+    string text = fell ? "fell" : "stayed high";
+    return text;
+  endfunction
 
   // Reset in mid-traffic
 
