@@ -7,7 +7,6 @@ TB_TIMEOUT := 900
 # Testbench and the model library without its command-line harness
 TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_gate_watch.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv \
   dv/tb/tb_ecc_cover.sv
-TB_MODEL := $(filter-out dv/model/hv_harness.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
 # Every checker of the build, as its lint reads them
 tb_sources = $(MACRO_MODELS) $(tb.$(1).defines) -f $($(1).files) -f $($(1).checks) +incdir+dv/tb $(TB_SV)
@@ -37,7 +36,7 @@ TB_RUNS_layout := registers:31 loopback:32 random:33 errors:34 commit:35 reset:3
 TB_RUNS_options_off := registers:41 random:43 errors:44 reset:46 soft_hold:47 ecc_single:48 \
   gate_random:49
 TB_SIM_RUNS := registers:21 loopback:22 reset:23
-# The switching test has the watch module of every stage count and print its datapath switching
+# The switching test has the watch module of every stage count its datapath switching
 TB_ARGS_gate_switching := +switching
 TB_SIM_ARGS_loopback := +frames=4
 TB_SIM_ARGS_reset := +frames=1

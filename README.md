@@ -14,6 +14,19 @@ frames of 32 to 4,096 slots.
                                                                           └─► soft_out
 ```
 
+A companion top level, `hv_fec_bond`, holds two of these decoders and encoders
+in lockstep for an 80 Gb/s-class link (specification in `doc/bond.rst`):
+
+```
+ APB4 (14 bits) ──► hv_bond_apb ─┬─► u_lane0, u_lane1 (broadcast, lane 0, lane 1 windows)
+                                 └─► hv_bond_regs ◄── hv_bond_lockstep
+ dec_desc, enc_desc ──► hv_bond_fork ──► u_lane0, u_lane1
+ llr0 ──► hv_bond_llr_lane ─┐
+ llr1 ──► hv_bond_llr_lane ─┴─► hv_bond_join ──► u_lane0, u_lane1 ──► dec_out, soft_out (256, 1024 bits)
+ enc_in (256 bits) ──► u_lane0 (127:0), u_lane1 (255:128)
+ u_lane0 ──► hv_bond_enc_out ──► enc_out0        u_lane1 ──► hv_bond_enc_out ──► enc_out1
+```
+
 ## Features
 
 - Eight profiles per table bank, loaded over APB4 and double-buffered; a
@@ -47,6 +60,17 @@ frames of 32 to 4,096 slots.
   registers, the frame status gives the number of stages that ran, a counter
   adds the stages skipped, and a skipped frame's soft values are ±7. A profile
   with GATE clear decodes exactly as before.
+- Bonded block: `hv_fec_bond` carries pairs of frames, one per lane, on two
+  unchanged instances in cycle-exact lockstep, 92.16 Gb/s coded. One descriptor
+  and one 256-bit information stream per direction serve both lanes, and each
+  lane keeps its own LLR and coded-slot streams. Each LLR lane is framed to the
+  pair's N in the shell (an early tlast is padded, a late or missing one
+  dropped), so one lane's framing error never costs the other a frame. Deskew
+  and coded-output FIFOs let one lane run up to 64 slots ahead or one mapper
+  stall 64 cycles alone. An APB bridge reaches both instances in the same cycle
+  through a broadcast window and two lane windows, shell registers report a
+  lockstep fault and each lane's framing errors, and the shell compares the
+  two instances' handshakes in every cycle.
 - Build options: encoder, statistics counters, shortening, soft output, window
   memory ECC (all present by default). A layout build (`+define+HV_LAYOUT`)
   uses 48 symbols per slot and a maximum memory of 31.
@@ -54,12 +78,13 @@ frames of 32 to 4,096 slots.
 ## Layout
 
 ```
-rtl/        design, file lists (hv_fec.f full build, hv_fec_layout.f layout build)
+rtl/        design, file lists (hv_fec.f full build, hv_fec_layout.f layout build,
+            hv_fec_bond.f and hv_fec_bond_layout.f the bonded block)
 rtl/prim/   RAM wrapper, FIFO, skid buffer, macro simulation models
 rtl/check/  bound assertion checkers
 dv/         reference model, profile builder, testbenches, test inputs
-doc/        interface specification, architecture, design review
-sw/         register header
+doc/        interface specification, bonded block, architecture, design review
+sw/         register headers of the block and of the bonded block's shell
 tools/      everything specific to the team's synthesis, simulation, layout and
             equivalence tools, and which tool runs each step
 ```
@@ -141,7 +166,7 @@ slow corner and 3.125 ns.
 | top at full size, stages apart, with the mark channels | 317,350 cells, 53,224 um2, slack +315 ps with ECC, on the last stage's record into the syndrome unit's reliabilities; 316,737 cells, 53,079 um2, slack +350 ps without; the channel registers have +2,434 ps | `make synth`, `make synth-no_ecc` |
 | stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
 | stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
-| stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 291,145,844 gated against 293,646,342 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,828,278 against 103,048,767 (-9%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "stage switching" lines of the log) |
+| stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 288,653,438 gated against 291,121,706 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,150,158 against 102,701,166 (-9.3%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "gate switching" lines of the log; the test fails unless the gated frames toggle fewer bits and skip the stage-slots that the model gives them) |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
@@ -246,10 +271,6 @@ Known issues, none of which corrupts data or hangs the block (details in
   before window memory ECC on the encoder's K select into its rotators, +362 ps
   with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
   copies of that register.
-- `rtl/hv_stage.sv` holds about 750 lines of logic with ECC and stage gating, past the house
-  guide of about 600.
-- The SECDED encoder and decoder each build the same table of Hamming
-  positions.
 - The layout build cannot have a frame with N ≤ m_s (memory at most 31, frames
   of 32 slots or more), so irregular frames of that kind run in the full build
   only.
@@ -274,8 +295,6 @@ Not run:
 
 - CI on all eight cores with stage gating. The timed runs used six cores and
   two cores side by side (see the results table).
-- The switching figure is measured on 16 frames per half and is not compared
-  against a target or checked for a drop by the test.
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
