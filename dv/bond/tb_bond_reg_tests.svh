@@ -44,7 +44,8 @@ class tb_bond_reg_tests extends tb_bond_tests;
       "lockstep": test_lockstep();
       "lockstep_groups": test_lockstep_groups();
       "enc_stall": test_enc_stall();
-      "reset": test_reset();
+      "reset": test_reset(12);
+      "reset_short": test_reset(1);
       default: known = 1'b0;
     endcase
   endtask
@@ -1082,10 +1083,10 @@ class tb_bond_reg_tests extends tb_bond_tests;
 
   // Reset in mid-traffic
 
-  // Resets while pairs are in flight on both directions with skew between the lanes, an APB
-  // access and a transfer on every input port in the first cycle after each reset (in the shell
-  // window every second round), then exact pairs
-  task test_reset();
+  // Resets of up to the given cycles while pairs are in flight on both directions with skew
+  // between the lanes, an APB access and a transfer on every input port in the first cycle after
+  // each reset (in the shell window every second round), then exact pairs
+  task test_reset(int longest);
     int rounds = frames == 0 ? 3 : frames;
     int length;
     tb_bond_apb_request shell_read;
@@ -1102,7 +1103,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.cycles(random.between(1000, 4000));
       traffic_stop = 1'b1;
 
-      length = random.between(1, 12);
+      length = random.between(1, longest);
       $display("cycle %0d: reset of %0d cycles with %0d pairs outstanding", bond.cycle, length,
                env.pairs.pairs.size());
       shell_read = null;
