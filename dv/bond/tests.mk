@@ -62,6 +62,12 @@ TB_BOND_REG_RUNS_bond_options_off := registers:241 reset:242
 $(foreach build,bond_layout bond_options_off,$(foreach run,$(TB_BOND_REG_RUNS_$(build)), \
   $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
 
+# Resets of one cycle, which stop in the register file checker (dv/known_issues.txt), so that the
+# run stays out of the cover logs below
+TB_BOND_SHORT_RESET_RUN := reset_short:238
+$(eval $(call tb_bond_test,bond_layout,$(word 1,$(subst :, ,$(TB_BOND_SHORT_RESET_RUN))),$(word \
+  2,$(subst :, ,$(TB_BOND_SHORT_RESET_RUN)))))
+
 # The cover points that the bonded block's runs print count in make coverage like those of the
 # single instance's runs. coverage.mk is read after this file and sets COVERAGE_LOGS with =, so the
 # logs are appended for that target alone.
