@@ -20,7 +20,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
   localparam longint unsigned ARM_LIMIT = 100_000;
   localparam longint unsigned FATAL_LIMIT = 100_000;
   localparam int unsigned FAULT_SETTLE = 16;
-  localparam int unsigned STALL_FRAME = 1500;
+  localparam int unsigned STALL_FRAME = 600;
   localparam int unsigned STALL_STEADY = 200;
   localparam int unsigned STALL_REACH = 8;
 
