@@ -20,7 +20,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
   localparam longint unsigned ARM_LIMIT = 100_000;
   localparam longint unsigned FATAL_LIMIT = 100_000;
   localparam int unsigned FAULT_SETTLE = 16;
-  localparam int unsigned STALL_FRAME = 1500;
+  localparam int unsigned STALL_FRAME = 600;
   localparam int unsigned STALL_STEADY = 200;
   localparam int unsigned STALL_REACH = 8;
 
@@ -44,7 +44,8 @@ class tb_bond_reg_tests extends tb_bond_tests;
       "lockstep": test_lockstep();
       "lockstep_groups": test_lockstep_groups();
       "enc_stall": test_enc_stall();
-      "reset": test_reset();
+      "reset": test_reset(12);
+      "reset_short": test_reset(1);
       default: known = 1'b0;
     endcase
   endtask
@@ -843,6 +844,8 @@ class tb_bond_reg_tests extends tb_bond_tests;
     // that lane's registers are read only while the outputs have never differed.
     start = bond.cycle;
     while (bond.lane_irq[1] !== 1'b1 && bond.cycle - start < FATAL_LIMIT) env.cycles(1);
+    $display("cycle %0d: lane 1's irq rose %0d cycles after the arm", bond.cycle,
+             bond.cycle - start);
     env.cycles(16);
     if (bond.lane_irq !== 2'b10)
       env.shared.error($sformatf(
@@ -1007,6 +1010,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     bit encoder_idle = 1'b0;
     logic [LANES-1:0] instance_ready;
     logic [LANES-1:0] instance_valid;
+    string encoders;
 
     for (int n = 0; n < 2; n++)
       env.submit_enc_pair(env.make_enc_pair(profile, STALL_FRAME, 0, SHAPE_NORMAL, 0));
@@ -1043,18 +1047,20 @@ class tb_bond_reg_tests extends tb_bond_tests;
       end
     join
     if (low > longest_low) longest_low = low;
+    encoders = encoder_idle ? "paused" : "ran";
     $display(
         "cycle %0d: enc_out%0d tready low for %0d cycles: enc_out%0d tvalid %s, instances' tready %s",
-        bond.cycle, lane, longest_low, other, other_dropped ? "fell" : "stayed high",
-        instances_held ? "fell" : "stayed high");
+        bond.cycle, lane, longest_low, other, outcome(other_dropped), outcome(instances_held));
     if (longest_low != length || lane_empty || encoder_idle)
       env.shared.error($sformatf(
-                       "testbench: the stall of enc_out%0d lasted %0d cycles (%0d made), with its tvalid %s and the encoders %s",
+                       "testbench: the stall of enc_out%0d lasted %0d cycles (%0d made), its tvalid %s, the encoders %s",
                        lane,
                        longest_low,
                        length,
-                       lane_empty ? "falling" : "high",
-                       encoder_idle ? "idle in some cycle" : "running"
+                       outcome(
+                           lane_empty
+                       ),
+                       encoder_idle ? "paused" : "ran"
                        ));
     if (length <= ENC_OUT_SLACK && other_dropped)
       env.shared.error(
@@ -1070,12 +1076,17 @@ class tb_bond_reg_tests extends tb_bond_tests;
     env.drain();
   endtask
 
+  function string outcome(bit fell);
+    string text = fell ? "fell" : "stayed high";
+    return text;
+  endfunction
+
   // Reset in mid-traffic
 
-  // Resets while pairs are in flight on both directions with skew between the lanes, an APB
-  // access and a transfer on every input port in the first cycle after each reset (in the shell
-  // window every second round), then exact pairs
-  task test_reset();
+  // Resets of up to the given cycles while pairs are in flight on both directions with skew
+  // between the lanes, an APB access and a transfer on every input port in the first cycle after
+  // each reset (in the shell window every second round), then exact pairs
+  task test_reset(int longest);
     int rounds = frames == 0 ? 3 : frames;
     int length;
     tb_bond_apb_request shell_read;
@@ -1092,7 +1103,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       env.cycles(random.between(1000, 4000));
       traffic_stop = 1'b1;
 
-      length = random.between(1, 12);
+      length = random.between(1, longest);
       $display("cycle %0d: reset of %0d cycles with %0d pairs outstanding", bond.cycle, length,
                env.pairs.pairs.size());
       shell_read = null;

@@ -89,8 +89,19 @@ module hv_regs_checker
   assert property (dec_active == enc_active)
   else $error("bank outputs disagree");
 
+  // A reset of one cycle returns the active bank to 0 in the cycle after it
+  logic active_before;
+  logic running_before;
+
+  always_ff @(posedge clk) begin
+    active_before  <= dec_active;
+    running_before <= rst_n;
+  end
+
   active_changes_on_commit :
-  assert property (dec_active != $past(dec_active) |-> $past(commit_done && commit_success))
+  assert property (running_before && dec_active != active_before |-> $past(
+      commit_done && commit_success
+  ))
   else $error("active bank changed without a successful commit");
 
   commit_success_switches :
