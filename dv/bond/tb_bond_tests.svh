@@ -406,6 +406,9 @@ class tb_bond_tests;
         disabled, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, length + 1, SHAPE_ANY, length - 1));
     env.submit_pair(good_pair());
 
+    late_error_pair(disabled);
+    error_burst(disabled);
+
     if (has_shortening) begin
       profile = enabled_profile();
       env.frame_size(profile, SIZE_BEATS, length, shorten);
@@ -417,6 +420,86 @@ class tb_bond_tests;
           ));
       env.submit_pair(good_pair());
     end
+  endtask
+
+  // A disabled profile whose lane 1 packet, early, comes after the pair's error frame has left,
+  // where the instances let it leave first: its flags must be discarded and must not reach the
+  // next pair
+  protected task late_error_pair(int disabled);
+    tb_bond_pair pair;
+    int length = random.between(MIN_FRAME + 8, 120);
+    pair = env.make_pair(
+        disabled,
+        length,
+        0,
+        CHANNEL_GARBAGE,
+        0.0,
+        SHAPE_ANY,
+        length,
+        SHAPE_ANY,
+        random.between(
+            1, length - 2)
+    );
+    env.lane_llr[1].hold(pair.dec[1], 0);
+    env.submit_pair(pair);
+    env.submit_pair(good_pair());
+    while (!env.lane_llr[1].holding()) env.cycles(1);
+    for (int n = 0; n < 3 * env.pairs.latency_expected && !pair.dec[0].checked; n++) env.cycles(1);
+    $display(
+        "cycle %0d: the error frame of %s has %s", lane0.cycle, pair.describe(),
+        pair.dec[0].checked ? "left before lane 1's packet" : "not left without lane 1's packet");
+    env.cycles(random.between(1, 100));
+    env.lane_llr[1].release_hold();
+    env.submit_pair(good_pair());
+    wait_queue_below(4);
+  endtask
+
+  // A burst of short pairs, error pairs and early tlasts among them, with both decoder outputs
+  // held for a while and then released
+  protected task error_burst(int disabled);
+    int profile;
+    int length;
+    int shorten;
+    env.dec_out_stall(0, 1);
+    env.soft_out_stall(0, 1);
+    foreach (env.lane_dec_out[lane]) env.lane_dec_out[lane].stall.paused = 1'b1;
+    foreach (env.lane_soft_out[lane]) env.lane_soft_out[lane].stall.paused = 1'b1;
+    for (int n = 0; n < 80; n++) begin
+      profile = enabled_profile();
+      env.frame_size(profile, SIZE_ONE_BEAT, length, shorten);
+      case (n % 4)
+        0:
+        env.submit_pair(
+            env.make_pair(
+            profile, (1 << FRAME_LEN_W) - 1, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, 1, SHAPE_ANY, 1));
+        1:
+        env.submit_pair(
+            env.make_pair(
+            disabled, MIN_FRAME, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, 2, SHAPE_ANY, MIN_FRAME + 1));
+        2:
+        env.submit_pair(env.make_pair(
+                        profile,
+                        length,
+                        shorten,
+                        CHANNEL_NOISELESS,
+                        0.0,
+                        SHAPE_EARLY,
+                        random.below(
+                            length - 1
+                        ),
+                        SHAPE_NORMAL,
+                        0
+                        ));
+        default:
+        env.submit_pair(
+            env.make_pair(
+            profile, length, shorten, CHANNEL_AWGN, 3.0, SHAPE_NORMAL, 0, SHAPE_MISSING, 1));
+      endcase
+    end
+    env.cycles(3000);
+    foreach (env.lane_dec_out[lane]) env.lane_dec_out[lane].stall.paused = 1'b0;
+    foreach (env.lane_soft_out[lane]) env.lane_soft_out[lane].stall.paused = 1'b0;
+    random_stalls(20, 4);
   endtask
 
   // Latency
