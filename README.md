@@ -138,8 +138,8 @@ and of every conditional operator as branches.
 The bonded block's testbench (`dv/bond/README.rst`) runs every test in the
 simulator, which reads the bonded block in seconds, where a Verilator model of
 it took 27 CPU-minutes to build at the layout size. Its runs are listed in
-`dv/bond/tests.mk`, sixteen of them: twelve on the layout build, three on the
-options-off build at the layout size and one at full size. The shell's units
+`dv/bond/tests.mk`, seventeen of them: thirteen on the layout build, three on
+the options-off build at the layout size and one at full size. The shell's units
 have unit tests of their own (`dv/bond_shell`, `dv/bond_lane`, `dv/bond_top`),
 which run in Verilator with coverage and in the simulator, so the shell's lines
 and branches are counted there.
@@ -268,10 +268,12 @@ moved to the layout build.
 
 The bonded block followed: `hv_fec_bond` with its package, five interfaces and
 nine shell units, `doc/bond.rst`, the shell's register header
-`sw/hv_fec_bond_regs.h`, the bonded model (`dv/model/hv_bond.cpp`), sixteen
+`sw/hv_fec_bond_regs.h`, the bonded model (`dv/model/hv_bond.cpp`), seventeen
 top-level runs in the simulator, three unit tests, a proof of the lane framer,
 the design review's findings 25 to 29, twelve mutants, the shell's synthesis
-and its layout in three wrappers.
+and its layout in three wrappers. The register file checker's rule that the
+active bank changes only with a commit now also allows the return to bank 0
+after a reset of one cycle, which a bonded reset test reached.
 
 The results table was filled from the targets it names, run on the RTL with
 stage gating, except the full-size synthesis of `hv_shift_net` and
