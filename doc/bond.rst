@@ -122,8 +122,10 @@ bit    group       signals
 7      APB         ``pready``
 =====  ==========  ==============================================
 
-A difference in cycle c sets the sticky LOCKSTEP_FAULT in SHELL_STATUS and
-source 0 of SHELL_IRQ_STATUS in cycle c + 1. The first such cycle after reset
+The first difference after reset, in cycle c, sets the sticky LOCKSTEP_FAULT
+in SHELL_STATUS and source 0 of SHELL_IRQ_STATUS in cycle c + 1. Later
+differences set neither again, so source 0 stays clear once software has
+cleared it. The first such cycle after reset
 is captured in SHELL_FAULT, one bit for each group that differed in it. Only
 reset clears LOCKSTEP_FAULT and SHELL_FAULT.
 
@@ -244,7 +246,8 @@ same address.
 base     window      behavior
 =======  ==========  ===========================================================
 0x0000   broadcast   A write is taken by both instances, and pslverr is the OR
-                     of theirs. A read returns lane 0's value, except STATUS
+                     of theirs, for a read as well. A read returns lane 0's
+                     value, except STATUS
                      (0x00C) and IRQ_STATUS (0x010), which return the OR of both
                      lanes. A write to ECC_INJECT (0x06C) returns PSLVERR and has
                      no effect, and both instances see a read, so that an
@@ -295,7 +298,7 @@ offset   name                 type  reset   fields
 ===  ==============  ================================================
 bit  source          set when
 ===  ==============  ================================================
-0    LOCKSTEP        LOCKSTEP_FAULT is set
+0    LOCKSTEP        LOCKSTEP_FAULT rises
 1    LANE0_EARLY     TLAST_EARLY is written into lane 0's status
 2    LANE0_MISSING   TLAST_MISSING is written into lane 0's status
 3    LANE1_EARLY     TLAST_EARLY is written into lane 1's status
