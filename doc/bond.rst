@@ -245,11 +245,11 @@ same address.
 =======  ==========  ===========================================================
 base     window      behavior
 =======  ==========  ===========================================================
-0x0000   broadcast   A write is taken by both instances, and pslverr is the OR
-                     of theirs, for a read as well. A read returns lane 0's
-                     value, except STATUS
-                     (0x00C) and IRQ_STATUS (0x010), which return the OR of both
-                     lanes. A write to ECC_INJECT (0x06C) returns PSLVERR and has
+0x0000   broadcast   A write is taken by both instances. pslverr is the OR of
+                     the instances' for a read or a write. A read returns lane
+                     0's value, except STATUS (0x00C) and IRQ_STATUS (0x010),
+                     which return the OR of both lanes. A write to ECC_INJECT
+                     (0x06C) returns PSLVERR and has
                      no effect, and both instances see a read, so that an
                      injection always names its lane.
 0x1000   lane 0      A read returns lane 0's value and pslverr. A write to
