@@ -52,19 +52,24 @@ module hv_bond_status
 
     // An error frame leaves the instances without waiting for its slots, so its tlast can come
     // before the framer has pushed the pair's flags. We then owe the FIFO that pair and drop its
-    // push, which is harmless because an error frame's flags are dropped anyway.
+    // push, which is harmless because an error frame's flags are dropped anyway. Several error
+    // frames can leave ahead of a lane that lags, so the owed pairs are counted.
+    logic [FLAG_COUNT_W-1:0] owed_count_q;
     logic owed_q;
     logic owe;
+    logic settle;
 
-    assign owe   = last_transfer && empty;
-    assign store = push[lane] && !owed_q && !owe;
-    assign pop   = last_transfer && !empty;
+    assign owed_q = owed_count_q != '0;
+    assign owe    = last_transfer && empty;
+    assign settle = push[lane] && (owed_q || owe);
+    assign store  = push[lane] && !owed_q && !owe;
+    assign pop    = last_transfer && !empty;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        owed_q <= 1'b0;
-      end else if (owed_q || owe) begin
-        owed_q <= !push[lane];
+        owed_count_q <= '0;
+      end else begin
+        owed_count_q <= owed_count_q + FLAG_COUNT_W'(owe) - FLAG_COUNT_W'(settle);
       end
     end
 

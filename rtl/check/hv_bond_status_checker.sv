@@ -79,7 +79,7 @@ module hv_bond_status_checker
     else $error("lane %0d owes a pair's flags with flags stored", lane);
 
     owed_cleared_by_push :
-    assert property (owed[lane] && push[lane] |=> !owed[lane] && empty[lane])
+    assert property (owed[lane] && push[lane] |=> empty[lane])
     else $error("lane %0d owed push was stored", lane);
   end
 
