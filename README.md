@@ -342,6 +342,9 @@ Known issues, none of which corrupts data or hangs the block (details in
   read data until reset.
 - The mutant table holds its two waived rows, and two more lines of the shell
   registers would give equivalent faults, so a later draw must leave them out.
+- The status merge counts the pairs whose error frame leaves before a lagging
+  lane has framed them, but no test holds a lane back behind two such error
+  frames, so a count above one has not been reached.
 
 Not run:
 
