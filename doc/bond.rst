@@ -188,8 +188,9 @@ The join passes a slot pair, lane 0's slot to ``u_lane0`` and lane 1's to
 ``u_lane1``, in a cycle in which both framers hold a slot and both instances
 are ready. Both framers deliver tlast on slot N - 1 of the same pair, so the
 instances always see equal packets, whatever the lanes did. One lane's framing
-error never costs the other lane a frame, and every later pair is exact on
-both lanes.
+error never costs the other lane a frame, and every pair after the lane's next
+tlast is exact on both lanes. A lane whose tlast never comes drops its later
+slots as the tail of the missing one, as the single instance does.
 
 A lane that runs ahead of the other, or a gap on one lane alone, fills the
 deskew FIFO of the lane ahead. With both instances ready, a lane is never held

@@ -445,10 +445,11 @@ class tb_ecc_tests extends tb_tests;
 
   // Single flips under random traffic, armed with the decoder busy, stalled at its input or
   // outputs, or idle. The layout build takes every stage with each memory, stored bits that do not
-  // exist, the last slot of a frame and an injection across a commit. The full-size model is
-  // several times slower, so the full build takes only what the layout build lacks: each window
-  // word width, its record and control words, and words that only the exit reads. Both take words
-  // first read by an absent entry.
+  // exist and an injection across a commit. The full-size model is several times slower, so the
+  // full build takes only what the layout build lacks: each window word width, its record and
+  // control words, and words that only the exit reads. Both take words first read by an absent
+  // entry and the last slot of a frame, whose injection lands on that slot's own writes only at
+  // full size.
   task test_ecc_single();
     int entries[PROFILES];
     place_t places[$];
@@ -477,6 +478,7 @@ class tb_ecc_tests extends tb_tests;
 `else
         width_places(places);
         sweep(places, frames);
+        last_slot_cases();
 `endif
         absent_tap_cases();
         exit_only_cases();
