@@ -445,11 +445,10 @@ class tb_ecc_tests extends tb_tests;
 
   // Single flips under random traffic, armed with the decoder busy, stalled at its input or
   // outputs, or idle. The layout build takes every stage with each memory, stored bits that do not
-  // exist and an injection across a commit. The full-size model is several times slower, so the
-  // full build takes only what the layout build lacks: each window word width, its record and
-  // control words, and words that only the exit reads. Both take words first read by an absent
-  // entry and the last slot of a frame, whose injection lands on that slot's own writes only at
-  // full size.
+  // exist, the last slot of a frame and an injection across a commit. The full-size model is
+  // several times slower, so the full build takes only what the layout build lacks: each window
+  // word width, its record and control words, and words that only the exit reads. Both take words
+  // first read by an absent entry.
   task test_ecc_single();
     int entries[PROFILES];
     place_t places[$];
@@ -478,7 +477,6 @@ class tb_ecc_tests extends tb_tests;
 `else
         width_places(places);
         sweep(places, frames);
-        last_slot_cases();
 `endif
         absent_tap_cases();
         exit_only_cases();
@@ -562,9 +560,10 @@ class tb_ecc_tests extends tb_tests;
   endtask
 
   // The last LLR slot of a frame is held back until the injection into stage 0 is armed, so that
-  // the next record and control writes of that stage are the last slot's. A window bank may have
-  // no later write of that frame, so traffic resumes before that injection is applied, and any
-  // candidate may own its word.
+  // the injection waits in a stalled decoder and is taken by a write of that frame's last advances.
+  // The check slot of that advance is an earlier one, so these cases do not place the injection on
+  // the last slot itself, which the stage test does. A window bank may have no later write of that
+  // frame, so traffic resumes before that injection is applied, and any candidate may own its word.
   protected task last_slot_cases();
     int memories[3] = '{MEMORY_CONTROL, MEMORY_RECORD, MEMORY_WINDOW};
     place_t place;
