@@ -192,11 +192,11 @@ slow corner and 3.125 ns.
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
 | layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,202.1/+35.2, +1,542.3/+35.1 (1,477 cells). `bond_lane_top` misses hold: +1,230.6/-136.1, +1,644.0/-64.1 (19,384 cells, 8 macros), see the known issues. `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_regs` +562.5/+54.2, +1,436.9/+36.2; `hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
 | `hv_stage` before and after its record memories and ECC logic moved into `hv_record_store` and `hv_stage_ecc` | the same 747,002 cells, 128,171 um2 and +161 ps at full size, and the two synthesized netlists proved equal register by register at full size and at the layout size | `make synth-hv_stage`, `make equiv-earlier-hv_stage`, `make equiv-earlier-layout-hv_stage` |
-| formal proofs | 41 of 41 pass (38 unbounded, 2 bounded, 1 cover run), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
+| formal proofs | 43 of 43 pass (39 unbounded, 2 bounded, 2 cover runs), the bonded block's lane framer among them (N slots per pair, tlast on the last alone, zero padding, drops exactly through tlast, one flag push per pair, progress), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
-| mutants, 68 one-line faults | 67 killed, 1 waived as equivalent, none surviving (the twelve stage gating rows were run on their own: all killed) | `make mutants` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.53% of lines (1,058 of 1,063) and 99.55% of branches (661 of 664) from the unit tests and the top-level runs of the layout and options-off builds, 12 exclusions; 151 of 151 cover points hit in the top-level runs | `make coverage` |
+| mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.58% of lines (1,180 of 1,185) and 99.59% of branches (731 of 734) from the unit tests, the shell's unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 192 of 192 cover points hit, 151 of the single instance in its top-level runs and the stage test and 41 of the bonded block in its runs | `make coverage` |
 | CI on six cores (`taskset -c 2-7`), clean clone, empty HOME, beside the two-core run (aim: 30 minutes on eight) | 1,835 s: lint 1,119 s, elab 15 s, test 1,820 s (64 tests), formal 1,194 s (41 proofs), mutants 963 s (68 rows) and coverage 1 s, side by side, every piece passed. No run on all eight cores was made with stage gating | `bash .ci/run` |
 | CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 4,472 s (74.5 minutes): lint 1,027 s, elab 27 s, test 4,393 s (64 tests), formal 751 s (41 proofs), mutants 819 s (68 rows) and coverage 1 s, side by side, every piece passed | `taskset -c 0,1 bash .ci/run` |
 
