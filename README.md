@@ -197,8 +197,8 @@ slow corner and 3.125 ns.
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.58% of lines (1,180 of 1,185) and 99.59% of branches (731 of 734) from the unit tests, the shell's unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 192 of 192 cover points hit, 151 of the single instance in its top-level runs and the stage test and 41 of the bonded block in its runs | `make coverage` |
-| CI on six cores (`taskset -c 2-7`), clean clone, empty HOME, beside the two-core run (aim: 30 minutes on eight) | 1,835 s: lint 1,119 s, elab 15 s, test 1,820 s (64 tests), formal 1,194 s (41 proofs), mutants 963 s (68 rows) and coverage 1 s, side by side, every piece passed. No run on all eight cores was made with stage gating | `bash .ci/run` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 4,472 s (74.5 minutes): lint 1,027 s, elab 27 s, test 4,393 s (64 tests), formal 751 s (41 proofs), mutants 819 s (68 rows) and coverage 1 s, side by side, every piece passed | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME, with the bonded block (aim: 90 minutes, limit 120 minutes) | 6,405 s (106.8 minutes), over the aim: lint 1,863 s, elab 39 s, test 6,076 s (84 tests), formal 692 s (43 proofs), mutants 1,405 s (80 rows) and coverage 1 s, side by side. Every piece passed but coverage, which failed on two exclusions of the removed SECDED table functions and on the last-slot injection point; with both mended it passed on the same run's data | `taskset -c 0,1 bash .ci/run` |
+| the seventeen bonded runs alone on two cores (no target) | 1,026 s, all passed | `taskset -c 2,3 make -j2 JOBS=2 test-tb_bond_...` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
