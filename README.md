@@ -342,14 +342,19 @@ Known issues, none of which corrupts data or hangs the block (details in
   read data until reset.
 - The mutant table holds its two waived rows, and two more lines of the shell
   registers would give equivalent faults, so a later draw must leave them out.
+- CI takes 106.8 minutes on two cores, over the aim of 90 and under the limit
+  of 120. The bonded block added about 30 minutes: its seventeen runs in the
+  simulator (1,026 s on two cores alone), the Verilator lint of its layout
+  build, its unit tests and twelve mutants.
 - The status merge counts the pairs whose error frame leaves before a lagging
   lane has framed them, but no test holds a lane back behind two such error
   frames, so a count above one has not been reached.
 
 Not run:
 
-- CI on all eight cores with stage gating or the bonded block. The timed runs
-  used six cores and two cores side by side (see the results table).
+- CI on six or eight cores with the bonded block. A six-core run started beside
+  the two-core run lost two lints to the memory limit and was stopped, so only
+  the two-core run was timed (see the results table).
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
