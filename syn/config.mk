@@ -41,6 +41,11 @@ endif
 ifeq ($(DESIGN_NAME),bond_lane_top)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_columns.tcl
 export CORE_ASPECT_RATIO = 2.2
+
+# The lanes' inputs need more than 5,000 hold buffers, near 40% of the cells, while the flow's
+# repair behind the clock tree adds a fifth of the cells at most. A second repair there may add up
+# to half, so the repair after global routing is left a few stragglers and not a third of the work.
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 endif
 
 # Hooks

@@ -201,7 +201,7 @@ PNR_REPORTS = $(SYN_BUILD)/pnr/$(1)/reports/asap7/$(1)/base
 
 define pnr_build
 $(call PNR_RESULTS,$(1))/6_final.v: $(SYN_BUILD)/layout/$(1)/$(1).v $(SYN_CONFIG) syn/time_reset.tcl \
-  syn/signoff.tcl syn/macro_columns.tcl
+  syn/signoff.tcl syn/macro_columns.tcl syn/hold_repair.tcl
 	rm -rf $(SYN_BUILD)/pnr/$(1) && mkdir -p $(SYN_BUILD)/pnr
 	$$(call pnr_run,$(1),$(SYN_BUILD)/pnr/$(1)) > $(SYN_BUILD)/pnr/$(1).log 2>&1 || \
 	  { rm -f $$@; tail -n 30 $(SYN_BUILD)/pnr/$(1).log; exit 1; }
