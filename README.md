@@ -190,7 +190,7 @@ slow corner and 3.125 ns.
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
-| layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,202.1/+35.2, +1,542.3/+35.1 (1,477 cells). `bond_lane_top` misses hold: +1,230.6/-136.1, +1,644.0/-64.1 (19,384 cells, 8 macros), see the known issues. `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_regs` +562.5/+54.2, +1,436.9/+36.2; `hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
+| layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation, setup and hold slack positive at both corners, and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `bond_lane_top` +1,275.1/+50.0, +1,582.3/+25.7 (18,736 cells, 8 macros), with a second hold repair behind its clock tree that may add buffers up to half its cells (`syn/hold_repair.tcl`); `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,202.1/+35.2, +1,542.3/+35.1 (1,477 cells, no macro). `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_regs` +562.5/+54.2, +1,436.9/+36.2; `hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
 | `hv_stage` before and after its record memories and ECC logic moved into `hv_record_store` and `hv_stage_ecc` | the same 747,002 cells, 128,171 um2 and +161 ps at full size, and the two synthesized netlists proved equal register by register at full size and at the layout size | `make synth-hv_stage`, `make equiv-earlier-hv_stage`, `make equiv-earlier-layout-hv_stage` |
 | formal proofs | 43 of 43 pass (39 unbounded, 2 bounded, 2 cover runs), the bonded block's lane framer among them (N slots per pair, tlast on the last alone, zero padding, drops exactly through tlast, one flag push per pair, progress), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
@@ -326,12 +326,6 @@ Known issues, none of which corrupts data or hangs the block (details in
 - The top-level and stage test models pass Verilator an empty hierarchical
   parameters file, a workaround for a defect of Verilator 5.052 that otherwise
   builds the parameterized stage into the top model a second time. It should go once Verilator links such blocks by itself.
-- The bonded block's lane wrapper `bond_lane_top` routes clean and is proved
-  equal to its RTL, but misses hold at the layout size (-136.1 ps at WC, -64.1
-  ps at BC) on paths from its inputs, because the clock tree delays its
-  registers by 240 to 270 ps while the inputs may change 50 ps after the clock,
-  and hold repair stopped at its buffer limit twice. The other two shell
-  layouts pass.
 - The bonded block's top-level runs use the simulator only and count no line
   coverage. The shell's lines and branches come from its unit tests.
 - The Verilator lint runs on the layout bonded build only. The full-size and
