@@ -10,6 +10,9 @@ rtl/hv_decision_if.sv
 rtl/hv_channel_if.sv
 rtl/hv_event_if.sv
 rtl/hv_ecc_if.sv
+rtl/hv_apb_if.sv
+rtl/hv_reg_access_if.sv
+rtl/hv_irq_if.sv
 rtl/hv_ingress_if.sv
 rtl/hv_inject_if.sv
 rtl/hv_record_found_if.sv
@@ -26,6 +29,8 @@ rtl/hv_record_store.sv
 rtl/hv_stage_ecc.sv
 rtl/hv_stage.sv
 rtl/hv_stage_chain.sv
+rtl/hv_apb_completer.sv
+rtl/hv_irq_unit.sv
 rtl/hv_commit.sv
 rtl/hv_profile_store.sv
 rtl/hv_ecc_regs.sv

@@ -1,6 +1,5 @@
 -f rtl/hv_fec.f
 rtl/hv_bond_pkg.sv
-rtl/hv_apb_if.sv
 rtl/hv_stream_if.sv
 rtl/hv_bond_length_if.sv
 rtl/hv_bond_flag_if.sv

@@ -1,5 +1,6 @@
-// Register file: APB4 slave, table banks, commit control, status, interrupt and counters, with
-// the window memory ECC registers in hv_ecc_regs.
+// Register file: table banks, commit control, status and counters, with the APB completer in
+// hv_apb_completer, the interrupt registers in hv_irq_unit and the window memory ECC registers in
+// hv_ecc_regs.
 // Table words of both banks are kept in one RAM, and the compiled profiles that the table
 // ports answer from are held in flops that only a commit writes. APB takes the RAM read port
 // in the setup phase of every table access, and the commit walk has it in every other cycle.
@@ -50,7 +51,6 @@ module hv_regs
   localparam int unsigned WORD_W = $clog2(PROFILE_WORDS);
   localparam int unsigned TABLE_ADDR_W = BANK_W + PROFILE_W + WORD_W;
   localparam int unsigned TABLE_DEPTH = BANKS * PROFILES * PROFILE_WORDS;
-  localparam int unsigned STROBE_W = APB_DATA_W / 8;
   localparam int unsigned INDEX_W = APB_ADDR_W - 2;
   localparam int unsigned TABLE_SELECT_BIT = APB_ADDR_W - 1;
   localparam int unsigned RULE_W = 3;
@@ -134,12 +134,6 @@ module hv_regs
     8'(SLOT_SYMBOLS)
   };
 
-  typedef enum logic [1:0] {
-    APB_IDLE,
-    APB_TABLE_READ,
-    APB_RESPOND
-  } apb_state_e;
-
   function automatic logic [COUNTER_W-1:0] saturating_add(logic [COUNTER_W-1:0] value,
                                                           logic [COUNT_W-1:0] increment);
     logic [COUNTER_W:0] sum;
@@ -154,18 +148,7 @@ module hv_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  apb_state_e apb_state_q;
-  logic setup;
-  logic respond;
-  logic request_write_q;
-  logic request_table_q;
-  logic [INDEX_W-1:0] request_index_q;
-  logic [APB_DATA_W-1:0] request_data_q;
-  logic [STROBE_W-1:0] request_strobe_q;
-  logic request_error_q;
-  logic [APB_DATA_W-1:0] read_value_q;
-  logic [APB_DATA_W-1:0] byte_mask;
-  logic write_done;
+  logic request_table;
   logic register_write;
   logic ctrl_write;
 
@@ -210,12 +193,6 @@ module hv_regs
 
   logic enc_present;
   logic [IRQ_SOURCES-1:0] irq_set;
-  logic [IRQ_SOURCES-1:0] irq_clear;
-  logic [IRQ_SOURCES-1:0] irq_status_q;
-  logic [IRQ_SOURCES-1:0] irq_status_d;
-  logic [IRQ_SOURCES-1:0] irq_enable_q;
-  logic [IRQ_SOURCES-1:0] irq_enable_d;
-  logic irq_q;
 
   logic clear_counters;
   logic [COUNTERS-1:0][COUNT_W-1:0] count_increment;
@@ -233,8 +210,28 @@ module hv_regs
   logic ecc_irq_uncorrectable;
   logic ecc_irq_fatal;
 
-  logic unused_inputs;
-  assign unused_inputs = ^pprot;
+  hv_apb_if apb ();
+  hv_reg_access_if access ();
+  hv_irq_if #(.SOURCES(IRQ_SOURCES)) interrupts ();
+
+  // APB
+  assign apb.paddr = paddr;
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  hv_apb_completer u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .access(access)
+  );
 
   // Address decode in the setup phase
   assign address_table = paddr[TABLE_SELECT_BIT];
@@ -258,8 +255,8 @@ module hv_regs
         register_value[8+:PROFILE_W] = error_profile_q;
         register_value[12+:RULE_W] = error_rule_q;
       end
-      INDEX_IRQ_STATUS: register_value[IRQ_SOURCES-1:0] = irq_status_q;
-      INDEX_IRQ_ENABLE: register_value[IRQ_SOURCES-1:0] = irq_enable_q;
+      INDEX_IRQ_STATUS: register_value[IRQ_SOURCES-1:0] = interrupts.status;
+      INDEX_IRQ_ENABLE: register_value[IRQ_SOURCES-1:0] = interrupts.enable;
       INDEX_ECC_CORRECTED: register_value = ecc_corrected_word;
       INDEX_ECC_UNCORRECT: register_value = ecc_uncorrectable_word;
       INDEX_ECC_CAPTURE: register_value = ecc_capture_word;
@@ -282,70 +279,24 @@ module hv_regs
   assign access_error = address_table ? pwrite && locked[address_bank] :
       !register_mapped || register_refused;
 
-  // Transfer control
-  assign setup = psel && !penable && apb_state_q == APB_IDLE;
-  assign respond = apb_state_q == APB_RESPOND;
+  // Answer in the setup phase. A table read is late, since its RAM word arrives a cycle later.
+  assign access.error = access_error;
+  assign access.read_value = register_value;
+  assign access.late = address_table && !pwrite;
+  assign access.late_value = ram_read_data;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apb_state_q <= APB_IDLE;
-      request_write_q <= 1'b0;
-      request_table_q <= 1'b0;
-      request_index_q <= '0;
-      request_data_q <= '0;
-      request_strobe_q <= '0;
-      request_error_q <= 1'b0;
-      read_value_q <= '0;
-    end else begin
-      case (apb_state_q)
-        APB_IDLE: begin
-          if (setup) begin
-            request_write_q <= pwrite;
-            request_table_q <= address_table;
-            request_index_q <= address_index;
-            request_data_q <= pwdata;
-            request_strobe_q <= pstrb;
-            request_error_q <= access_error;
-            read_value_q <= pwrite || address_table || access_error ? '0 : register_value;
-            apb_state_q <= address_table && !pwrite ? APB_TABLE_READ : APB_RESPOND;
-          end
-        end
-        APB_TABLE_READ: begin
-          read_value_q <= ram_read_data;
-          apb_state_q  <= APB_RESPOND;
-        end
-        APB_RESPOND: begin
-          request_error_q <= 1'b0;
-          read_value_q <= '0;
-          apb_state_q <= APB_IDLE;
-        end
-        default: apb_state_q <= APB_IDLE;
-      endcase
-    end
-  end
-
-  // Outputs are forced low in the cycle rst_n is first sampled low.
-  assign pready = rst_n && respond;
-  assign pslverr = pready && request_error_q;
-  assign prdata = pready ? read_value_q : '0;
-  assign irq = rst_n && irq_q;
-
-  // Writes take effect in the access phase
-  always_comb begin
-    for (int b = 0; b < STROBE_W; b++) byte_mask[b*8+:8] = {8{request_strobe_q[b]}};
-  end
-
-  assign write_done = respond && request_write_q && !request_error_q;
-  assign register_write = write_done && !request_table_q;
+  // Writes take effect in the access phase. The table select is the top bit of the word index.
+  assign request_table = access.index[TABLE_SELECT_BIT-2];
+  assign register_write = access.write && !request_table;
 
   // Table RAM. Its macros have no byte mask, so a table write merges its strobes with the word
   // read in its setup phase.
-  assign apb_ram_read = setup && address_table;
+  assign apb_ram_read = access.setup && address_table;
   assign ram_read_enable = apb_ram_read || commit_read_enable;
   assign ram_read_address = apb_ram_read ? address_index[TABLE_ADDR_W-1:0] : commit_read_address;
-  assign ram_write_enable = write_done && request_table_q;
-  assign ram_write_address = request_index_q[TABLE_ADDR_W-1:0];
-  assign ram_write_data = merge_bytes(ram_read_data, request_data_q, byte_mask);
+  assign ram_write_enable = access.write && request_table;
+  assign ram_write_address = access.index[TABLE_ADDR_W-1:0];
+  assign ram_write_data = merge_bytes(ram_read_data, access.data, access.mask);
 
   hv_ram_1r1w #(
       .DEPTH(TABLE_DEPTH),
@@ -381,8 +332,8 @@ module hv_regs
   assign enc_bank.active = active_q;
 
   // Commit. CTRL fields are all in its first byte.
-  assign ctrl_write = register_write && request_index_q == INDEX_CTRL && request_strobe_q[0];
-  assign commit_request = ctrl_write && request_data_q[CTRL_COMMIT];
+  assign ctrl_write = register_write && access.index == INDEX_CTRL && access.strobe[0];
+  assign commit_request = ctrl_write && access.data[CTRL_COMMIT];
 
   hv_commit u_commit (
       .clk(clk),
@@ -452,35 +403,24 @@ module hv_regs
     irq_set[IRQ_ECC_FATAL] = ecc_irq_fatal;
   end
 
-  always_comb begin
-    irq_clear = '0;
-    irq_enable_d = irq_enable_q;
-    if (register_write && request_index_q == INDEX_IRQ_STATUS) begin
-      irq_clear = request_data_q[IRQ_SOURCES-1:0] & byte_mask[IRQ_SOURCES-1:0];
-    end
-    if (register_write && request_index_q == INDEX_IRQ_ENABLE) begin
-      irq_enable_d = IRQ_PRESENT &
-          IRQ_SOURCES'(merge_bytes(APB_DATA_W'(irq_enable_q), request_data_q, byte_mask));
-    end
-  end
+  assign interrupts.set = irq_set;
+  assign irq = interrupts.irq;
 
-  // A source firing in the cycle of its W1C write keeps its bit set.
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_enable_q <= IRQ_ENABLE_RESET;
-      irq_q <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q <= |(irq_status_d & irq_enable_d);
-    end
-  end
+  hv_irq_unit #(
+      .SOURCES(IRQ_SOURCES),
+      .STATUS_INDEX(INDEX_IRQ_STATUS),
+      .ENABLE_INDEX(INDEX_IRQ_ENABLE),
+      .PRESENT(IRQ_PRESENT),
+      .ENABLE_RESET(IRQ_ENABLE_RESET)
+  ) u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .access(access),
+      .interrupts(interrupts)
+  );
 
   // Statistics
-  assign clear_counters = ctrl_write && request_data_q[CTRL_CLEAR_COUNTERS];
+  assign clear_counters = ctrl_write && access.data[CTRL_CLEAR_COUNTERS];
 
   always_comb begin
     count_increment = '0;
@@ -516,8 +456,8 @@ module hv_regs
   end
 
   // Window memory ECC
-  assign ecc_inject_write  = register_write && request_index_q == INDEX_ECC_INJECT;
-  assign ecc_clear_capture = ctrl_write && request_data_q[CTRL_CLEAR_ECC_CAPTURE];
+  assign ecc_inject_write  = register_write && access.index == INDEX_ECC_INJECT;
+  assign ecc_clear_capture = ctrl_write && access.data[CTRL_CLEAR_ECC_CAPTURE];
 
   if (ECC_EN) begin : g_ecc
     hv_ecc_regs u_ecc_regs (
@@ -528,8 +468,8 @@ module hv_regs
         .setup_strobe(pstrb),
         .inject_refused(ecc_inject_refused),
         .inject_write(ecc_inject_write),
-        .write_data(request_data_q),
-        .write_strobe(request_strobe_q),
+        .write_data(access.data),
+        .write_strobe(access.strobe),
         .clear_counters(clear_counters),
         .clear_capture(ecc_clear_capture),
         .corrected_word(ecc_corrected_word),

@@ -1559,7 +1559,7 @@ module tb_regs;
     repeat (ECC_REGISTER_LATENCY - 1) @(negedge clk);
     check(dut.g_ecc.u_ecc_regs.corrected_count_q == saturate(expected_ecc_corrected, 1
           ) && dut.g_ecc.u_ecc_regs.uncorrectable_count_q == saturate(expected_ecc_uncorrect, 1
-          ) && dut.irq_status_q[IRQ_ECC_UNCORRECTABLE] && irq[FULL], $sformatf(
+          ) && dut.interrupts.status[IRQ_ECC_UNCORRECTABLE] && irq[FULL], $sformatf(
           "event not counted and raised %0d cycles after its pulse", ECC_REGISTER_LATENCY));
     expected_ecc_corrected = saturate(expected_ecc_corrected, 1);
     expected_ecc_uncorrect = saturate(expected_ecc_uncorrect, 1);

@@ -28,8 +28,8 @@ bind hv_regs hv_regs_checker u_hv_regs_checker (
     .enc_request(u_profile_store.enc_request),
     .enc_request_bank(enc_table.bank),
     .enc_response_valid(enc_table.response_valid),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q)
+    .irq_status(interrupts.status),
+    .irq_enable(interrupts.enable)
 );
 
 bind hv_ecc_regs hv_ecc_regs_checker u_hv_ecc_regs_checker (
