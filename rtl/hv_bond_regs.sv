@@ -1,7 +1,8 @@
 // Shell registers of the bonded block: lockstep fault, shell interrupts and framing counters.
-// A transfer completes with no wait state. As in the instances' register file, the read value is
-// taken in the setup phase and a write takes effect in the access phase, so that the counters clear
-// in the cycle in which the instances clear theirs.
+// They share the APB completer and the interrupt unit of the instances' register file, so a
+// transfer completes with no wait state, the read value is taken in the setup phase and a write
+// takes effect in the access phase. The counters therefore clear in the cycle in which the
+// instances clear theirs.
 module hv_bond_regs
   import hv_pkg::*;
   import hv_bond_pkg::*;
@@ -20,7 +21,6 @@ module hv_bond_regs
 );
 
   localparam int unsigned INDEX_W = APB_ADDR_W - 2;
-  localparam int unsigned STROBE_W = APB_DATA_W / 8;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [INDEX_W-1:0] INDEX_STATUS = SHELL_STATUS[APB_ADDR_W-1:2];
@@ -36,41 +36,24 @@ module hv_bond_regs
   localparam int unsigned COUNT_LANE1_EARLY = 2;
   localparam int unsigned COUNT_LANE1_MISSING = 3;
 
-  // Write data in the bytes under their strobes, the old value elsewhere
-  function automatic logic [APB_DATA_W-1:0] merge_bytes(logic [APB_DATA_W-1:0] old_value,
-                                                        logic [APB_DATA_W-1:0] new_value,
-                                                        logic [APB_DATA_W-1:0] mask);
-    return (old_value & ~mask) | (new_value & mask);
-  endfunction
-
-  logic setup;
-  logic respond_q;
-  logic request_write_q;
-  logic [INDEX_W-1:0] request_index_q;
-  logic [APB_DATA_W-1:0] request_data_q;
-  logic [STROBE_W-1:0] request_strobe_q;
-  logic request_error_q;
-  logic [APB_DATA_W-1:0] read_value_q;
-  logic [APB_DATA_W-1:0] byte_mask;
-  logic register_write;
-
   logic [INDEX_W-1:0] address_index;
   logic register_mapped;
   logic [APB_DATA_W-1:0] register_value;
 
   logic [SHELL_IRQ_SOURCES-1:0] irq_set;
-  logic [SHELL_IRQ_SOURCES-1:0] irq_clear;
-  logic [SHELL_IRQ_SOURCES-1:0] irq_status_q;
-  logic [SHELL_IRQ_SOURCES-1:0] irq_status_d;
-  logic [SHELL_IRQ_SOURCES-1:0] irq_enable_q;
-  logic [SHELL_IRQ_SOURCES-1:0] irq_enable_d;
-  logic irq_q;
 
   logic [COUNTERS-1:0] count_event;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count;
 
-  logic unused_inputs;
-  assign unused_inputs = ^apb.pprot;
+  hv_reg_access_if access ();
+  hv_irq_if #(.SOURCES(SHELL_IRQ_SOURCES)) interrupts ();
+
+  hv_apb_completer u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb(apb),
+      .access(access)
+  );
 
   // Address decode in the setup phase
   assign address_index = apb.paddr[APB_ADDR_W-1:2];
@@ -85,8 +68,8 @@ module hv_bond_regs
         register_value[STATUS_LANE1_IRQ] = lane_irq[1];
       end
       INDEX_FAULT: register_value[LOCKSTEP_GROUPS-1:0] = events.fault_groups;
-      INDEX_IRQ_STATUS: register_value[SHELL_IRQ_SOURCES-1:0] = irq_status_q;
-      INDEX_IRQ_ENABLE: register_value[SHELL_IRQ_SOURCES-1:0] = irq_enable_q;
+      INDEX_IRQ_STATUS: register_value[SHELL_IRQ_SOURCES-1:0] = interrupts.status;
+      INDEX_IRQ_ENABLE: register_value[SHELL_IRQ_SOURCES-1:0] = interrupts.enable;
       default: begin
         register_mapped = 1'b0;
         for (int c = 0; c < COUNTERS; c++) begin
@@ -99,45 +82,14 @@ module hv_bond_regs
     endcase
   end
 
-  // Transfer control
-  assign setup = apb.psel && !apb.penable && !respond_q;
+  assign access.error = !register_mapped;
+  assign access.read_value = register_value;
+  assign access.late = 1'b0;
+  assign access.late_value = '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      respond_q <= 1'b0;
-      request_write_q <= 1'b0;
-      request_index_q <= '0;
-      request_data_q <= '0;
-      request_strobe_q <= '0;
-      request_error_q <= 1'b0;
-      read_value_q <= '0;
-    end else if (setup) begin
-      respond_q <= 1'b1;
-      request_write_q <= apb.pwrite;
-      request_index_q <= address_index;
-      request_data_q <= apb.pwdata;
-      request_strobe_q <= apb.pstrb;
-      request_error_q <= !register_mapped;
-      read_value_q <= apb.pwrite || !register_mapped ? '0 : register_value;
-    end else if (respond_q) begin
-      respond_q <= 1'b0;
-      request_error_q <= 1'b0;
-      read_value_q <= '0;
-    end
-  end
-
-  // Outputs are forced low in the cycle rst_n is first sampled low.
-  assign apb.pready = rst_n && respond_q;
-  assign apb.pslverr = apb.pready && request_error_q;
-  assign apb.prdata = apb.pready ? read_value_q : '0;
-  assign irq = rst_n && irq_q;
-
-  // Writes take effect in the access phase
-  always_comb begin
-    for (int b = 0; b < STROBE_W; b++) byte_mask[b*8+:8] = {8{request_strobe_q[b]}};
-  end
-
-  assign register_write = respond_q && request_write_q && !request_error_q;
+  // No RAM to start in the setup phase, and no strobe but the interrupt unit's byte mask
+  logic unused_access;
+  assign unused_access = ^{access.setup, access.strobe};
 
   // Interrupt
   always_comb begin
@@ -149,32 +101,20 @@ module hv_bond_regs
     irq_set[IRQ_LANE1_MISSING] = events.written[1].missing;
   end
 
-  always_comb begin
-    irq_clear = '0;
-    irq_enable_d = irq_enable_q;
-    if (register_write && request_index_q == INDEX_IRQ_STATUS) begin
-      irq_clear = request_data_q[SHELL_IRQ_SOURCES-1:0] & byte_mask[SHELL_IRQ_SOURCES-1:0];
-    end
-    if (register_write && request_index_q == INDEX_IRQ_ENABLE) begin
-      irq_enable_d =
-          SHELL_IRQ_SOURCES'(merge_bytes(APB_DATA_W'(irq_enable_q), request_data_q, byte_mask));
-    end
-  end
+  assign interrupts.set = irq_set;
+  assign irq = interrupts.irq;
 
-  // A source firing in the cycle of its W1C write keeps its bit set.
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-      irq_enable_q <= SHELL_IRQ_ENABLE_RESET;
-      irq_q <= 1'b0;
-    end else begin
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q <= |(irq_status_d & irq_enable_d);
-    end
-  end
+  hv_irq_unit #(
+      .SOURCES(SHELL_IRQ_SOURCES),
+      .STATUS_INDEX(INDEX_IRQ_STATUS),
+      .ENABLE_INDEX(INDEX_IRQ_ENABLE),
+      .ENABLE_RESET(SHELL_IRQ_ENABLE_RESET)
+  ) u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .access(access),
+      .interrupts(interrupts)
+  );
 
   // Statistics
   always_comb begin

@@ -47,9 +47,11 @@ $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,full,$(unit),,synth-$(unit))
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_build,layout,$(unit),,synth-layout-$(unit))))
 
 # The bonded block's shell units alone at full size. Their list holds the package of the single
-# instance and the bonded block's package, interfaces and units.
+# instance, the bonded block's package, interfaces and units, and the APB completer and interrupt
+# unit that the shell registers share with the register file.
 BOND_SYN_UNITS := hv_bond_apb hv_bond_regs
-BOND_SYN_FILES := rtl/hv_pkg.sv rtl/hv_bond_pkg.sv rtl/hv_apb_if.sv rtl/hv_bond_event_if.sv \
+BOND_SYN_FILES := rtl/hv_pkg.sv rtl/hv_bond_pkg.sv rtl/hv_apb_if.sv rtl/hv_reg_access_if.sv \
+  rtl/hv_irq_if.sv rtl/hv_bond_event_if.sv rtl/hv_apb_completer.sv rtl/hv_irq_unit.sv \
   $(BOND_SYN_UNITS:%=rtl/%.sv)
 bond.list := $(SYN_BUILD)/bond/sources.f
 

@@ -23,6 +23,7 @@ $(eval $(call test_run,bond_shell,no-stats-sim-2,,$(call sim_run,-GSTATS_EN=0 $(
 
 # Lint, format and design rules of the shell units on their own, through a wrapper with flat ports
 BOND_SHELL_FORMAT := rtl/hv_bond_apb.sv rtl/hv_bond_regs.sv rtl/hv_bond_lockstep.sv \
+  rtl/hv_apb_completer.sv rtl/hv_irq_unit.sv \
   rtl/check/hv_bond_apb_checker.sv rtl/check/hv_bond_regs_checker.sv \
   rtl/check/hv_bond_lockstep_checker.sv rtl/check/hv_bond_shell_binds.sv \
   $(sort $(wildcard dv/bond_shell/*.sv))

@@ -37,8 +37,8 @@ bind hv_bond_regs hv_bond_regs_checker #(
     .pslverr(apb.pslverr),
     .irq(irq),
     .irq_set(irq_set),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q),
+    .irq_status(interrupts.status),
+    .irq_enable(interrupts.enable),
     .clear_counters(events.clear_counters),
     .count_event(count_event),
     .count(count)
