@@ -251,6 +251,11 @@ endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call earlier_build,,$(unit),full)))
 $(foreach unit,$(SYN_UNITS),$(eval $(call earlier_build,layout-,$(unit),layout)))
 
+# The same for the bonded block's bridge and shell registers alone at full size and for its three
+# shell layouts at the layout size
+$(foreach unit,hv_bond_apb hv_bond_regs,$(eval $(call earlier_build,,$(unit),bond)))
+$(foreach unit,$(BOND_PNR_UNITS),$(eval $(call earlier_build,layout-,$(unit),layout)))
+
 # Gate-level simulation of the layout build. The top's netlist leaves the stages out, and every
 # stage instance takes the one stage netlist of synth-layout-hv_stage.
 GATE_BUILD := $(SYN_BUILD)/gate
