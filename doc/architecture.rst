@@ -509,6 +509,32 @@ zero to its row whatever its rotation field holds. The encoder relies on
 rule 5, because it rotates each row's sum into place by the rotation of the
 row's parity entry.
 
+Register file
+-------------
+
+``hv_regs`` decodes the register map in the APB setup phase and holds the
+table RAM, the commit engine (``hv_commit``), the compiled profiles
+(``hv_profile_store``), the counters and, with ECC, ``hv_ecc_regs``. The APB
+completer ``hv_apb_completer`` and the interrupt unit ``hv_irq_unit`` are
+shared with the bonded block's shell registers (``hv_bond_regs``), so both
+register files answer transfers and raise ``irq`` in the same way.
+
+The completer registers each request together with the register file's answer
+to it: whether it is refused, the read value, and whether the read is late. It
+completes the transfer in the next cycle, and a write takes effect in that
+access phase from the registered request. A table read is late, because the
+RAM word that the setup phase reads arrives a cycle later, so the completer
+takes it in one wait state. The shell has no late read. The two join through
+``hv_reg_access_if``, and the interrupt unit watches the same access phase
+through its ``target`` modport for writes to its two registers.
+
+The interrupt unit holds the W1C status, the enables and the registered
+``irq``. It takes the sources and returns the status and enables through
+``hv_irq_if``, and its parameters are the number of sources, the word
+addresses of its two registers, the sources present and the enables' reset
+value. ``hv_regs`` has twelve sources, three of which are absent without ECC
+and keep their enables at zero. The shell has five.
+
 Tables and commit
 -----------------
 

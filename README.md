@@ -275,6 +275,12 @@ and its layout in three wrappers. The register file checker's rule that the
 active bank changes only with a commit now also allows the return to bank 0
 after a reset of one cycle, which a bonded reset test reached.
 
+The shell registers then took the APB completer and the interrupt unit of the
+register file, `hv_apb_completer` and `hv_irq_unit`, which both register files
+now share through `hv_reg_access_if` and `hv_irq_if`, with no change of
+function. The synthesized register file and shell before and after were proved
+equal register by register.
+
 The results table was filled from the targets it names, run on the RTL with
 stage gating, except the full-size synthesis of `hv_shift_net` and
 `hv_encoder`, the layouts of `hv_llr_ingress`, `hv_encoder` and `hv_cn_array`,
