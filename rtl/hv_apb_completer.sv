@@ -33,7 +33,7 @@ module hv_apb_completer
   logic [APB_DATA_W-1:0] byte_mask;
 
   logic unused_inputs;
-  assign unused_inputs = ^apb.pprot;
+  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0]};
 
   // Transfer control
   assign setup = apb.psel && !apb.penable && state_q == APB_IDLE;
