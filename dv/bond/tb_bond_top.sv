@@ -158,7 +158,9 @@ module tb_bond_top
   else failed("a tready, tvalid, tlast, pready or irq output is not low in reset");
 
   known_controls :
-  assert property (@(posedge clk) !$isunknown({handshakes, lane0.pslverr, lane1.enc_out_tlast}))
+  assert property (@(posedge clk) !$isunknown(
+      {handshakes, lane0.pslverr, lane0.enc_out_tlast, lane1.enc_out_tlast}
+  ))
   else failed("a control output is unknown");
 
   tlast_idle :
