@@ -600,6 +600,8 @@ class tb_bond_env extends tb_env;
     $display("pairs: %0d decoded, %0d error pairs, flags written on lane 0 %0d and lane 1 %0d",
              pairs.decoded_pairs, pairs.error_pairs, pairs.flagged_lanes[0],
              pairs.flagged_lanes[1]);
+    $display("framing errors: %0d pairs on lane 0 alone, %0d on lane 1 alone, %0d on both",
+             pairs.framing_alone[0], pairs.framing_alone[1], pairs.framing_both);
     if (pairs.lenient_pairs > 0 || lane_enc_out[0].lenient_slots + lane_enc_out[1].lenient_slots > 0)
       $display(
           "after a lockstep fault: %0d pairs and %0d coded slots taken unchecked",

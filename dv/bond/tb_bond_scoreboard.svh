@@ -34,6 +34,8 @@ class tb_bond_scoreboard;
   int decoded_pairs;
   int error_pairs;
   int flagged_lanes[LANES];
+  int framing_alone[LANES];
+  int framing_both;
 
   function new(virtual tb_fec_if bus, virtual tb_bond_if bond, tb_shared shared,
                tb_scoreboard lane_board[LANES], tb_bond_regs_model regs);
@@ -124,10 +126,22 @@ class tb_bond_scoreboard;
                    lane,
                    pair.beats_seen
                    ));
-    if (pair.dec[0].valid()) decoded_pairs++;
-    else error_pairs++;
+    if (pair.dec[0].valid()) begin
+      decoded_pairs++;
+      count_framing(pair);
+    end else begin
+      error_pairs++;
+    end
     check_latency(pair);
     regs.pair_done(pair);
+  endfunction
+
+  // Checked pairs of a valid descriptor with an early or missing tlast on one lane or both
+  protected function void count_framing(tb_bond_pair pair);
+    bit [LANES-1:0] framed;
+    foreach (framed[lane]) framed[lane] = pair.shape[lane] != SHAPE_NORMAL;
+    if (framed == '1) framing_both++;
+    else foreach (framed[lane]) if (framed[lane]) framing_alone[lane]++;
   endfunction
 
   // From slot N - 1 accepted on the later lane to the first cycle of the tlast beat
