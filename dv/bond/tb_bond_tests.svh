@@ -59,6 +59,7 @@ class tb_bond_tests;
       "invalid": test_invalid();
       "latency": test_latency();
       "throughput": test_throughput();
+      "xstart": test_xstart();
       default: begin
         run_more(name, known);
         if (!known) begin
@@ -582,5 +583,84 @@ class tb_bond_tests;
     if (env.pairs.latency_checked != frames)
       env.shared.error($sformatf(
                        "latency: %0d of %0d pairs checked", env.pairs.latency_checked, frames));
+  endtask
+
+  // Control outputs after the first reset
+
+  // Every tready, tvalid and tlast output, pready, pslverr and irq must be 0 or 1 in each cycle
+  // from the release of the first reset on, with the block started from unknown values
+  task test_xstart();
+    localparam int unsigned CONTROLS = 16;
+    string names[CONTROLS] = '{
+        "dec_desc_tready",
+        "llr0_tready",
+        "llr1_tready",
+        "dec_out_tvalid",
+        "dec_out_tlast",
+        "soft_out_tvalid",
+        "soft_out_tlast",
+        "enc_desc_tready",
+        "enc_in_tready",
+        "enc_out0_tvalid",
+        "enc_out0_tlast",
+        "enc_out1_tvalid",
+        "enc_out1_tlast",
+        "pready",
+        "pslverr",
+        "irq"
+    };
+    logic controls[CONTROLS];
+    logic [CONTROLS-1:0] unknown_bits;
+    logic [CONTROLS-1:0] shown_bits = '0;
+    string listed;
+    int count = frames == 0 ? 64 : frames;
+    int unknown = 0;
+    for (int n = 0; n < count; n++) begin
+      controls = '{
+          lane0.dec_desc_tready,
+          lane0.llr_tready,
+          lane1.llr_tready,
+          bond.dec_out_tvalid,
+          bond.dec_out_tlast,
+          bond.soft_out_tvalid,
+          bond.soft_out_tlast,
+          lane0.enc_desc_tready,
+          bond.enc_in_tready,
+          lane0.enc_out_tvalid,
+          lane0.enc_out_tlast,
+          lane1.enc_out_tvalid,
+          lane1.enc_out_tlast,
+          lane0.pready,
+          lane0.pslverr,
+          lane0.irq
+      };
+      foreach (controls[c]) unknown_bits[c] = $isunknown(controls[c]);
+      if (unknown_bits != '0) unknown++;
+
+      // Listed whenever the set of unknown outputs changes
+      if (unknown_bits != shown_bits) begin
+        listed = "";
+        foreach (controls[c]) if (unknown_bits[c]) listed = {listed, " ", names[c]};
+        $display("cycle %0d after reset: unknown:%s", n, unknown_bits == '0 ? " none" : listed);
+      end
+      shown_bits = unknown_bits;
+      env.cycles(1);
+    end
+    if (unknown > 0)
+      env.shared.error(
+          $sformatf("a control output is unknown in %0d of %0d cycles after reset", unknown, count
+          ));
+    else $display("control outputs known in each of %0d cycles after reset", count);
+
+    // Registers of both instances and of the shell, then pairs through both lanes
+    env.check_register(ADDR_ID, ID_VALUE, "ID");
+    env.check_register(ADDR_STATUS, '0, "STATUS");
+    env.check_at(env.lane_address(1, ADDR_ID), ID_VALUE, "lane 1's ID");
+    env.check_at(ADDR_SHELL_STATUS, '0, "SHELL_STATUS");
+    env.setup_tables(PROFILES - 1);
+    for (int n = 0; n < 2; n++) begin
+      env.submit_pair(good_pair());
+      env.submit_enc_pair(env.random_enc_pair(env.random_size()));
+    end
   endtask
 endclass
