@@ -177,6 +177,16 @@ synth-bond: $(SYN_BUILD)/bond/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
 	@$(call synth_summary,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
 	$(call synth_units,$(SYN_BUILD)/bond/$(BOND_SYN_TOP))
 
+# The same shell at the layout size, which the bonded gate-level runs simulate
+bond_layout.list := rtl/hv_fec_bond_layout.f
+$(eval $(call syn_build,bond_layout,$(BOND_SYN_TOP),$(BOND_SYN_KEPT),,$(SYN_TOP)))
+
+.PHONY: synth-layout-bond
+synth-layout-bond: $(SYN_BUILD)/bond_layout/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
+	@echo "$(BOND_SYN_TOP) at the layout size, instances apart:"
+	@$(call synth_summary,$(SYN_BUILD)/bond_layout/$(BOND_SYN_TOP))
+	$(call synth_units,$(SYN_BUILD)/bond_layout/$(BOND_SYN_TOP))
+
 # The stage and the top at full size without the ECC option, for the cost of the option
 NO_ECC_BUILD := $(SYN_BUILD)/full_no_ecc
 
