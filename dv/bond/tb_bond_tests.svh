@@ -186,6 +186,7 @@ class tb_bond_tests;
       join
       env.drain();
     end
+    $display("cycle %0d: every pair seen", lane0.cycle);
   endtask
 
   // Fixed skews
