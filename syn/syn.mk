@@ -312,4 +312,47 @@ gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_N
 	  $(GATE_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/$*-netlist.log)
 	@echo PASS
 
-gate: gate-test-rtl gate-test-netlist gate-xstart-netlist
+# The bonded block at the layout size: the shell's netlist of synth-layout-bond around the two
+# instances, which stay RTL because they are black boxes in that synthesis. The shell's checkers
+# bind to signals that its netlist no longer has, so only the instances' checkers are compiled,
+# and the shell's netlist gets the build options back as the top's netlist does.
+GATE_BOND_TOP_NETLIST := $(GATE_BUILD)/$(BOND_SYN_TOP).v
+GATE_BOND_TB = +incdir+dv/tb +incdir+dv/bond $(TB_BOND_SV) $(TB_BOND_DPI)
+GATE_BOND_RTL = $(call tb_bond_sources,bond_layout) $(TB_BOND_DPI)
+GATE_BOND_NETLIST = +define+HV_LAYOUT $(MACRO_MODELS) -f $(layout.files) -f $(TOP_CHECK_LIST) \
+  rtl/hv_bond_pkg.sv $(GATE_CELLS) $(GATE_BOND_TOP_NETLIST) $(GATE_BOND_TB)
+
+$(GATE_BOND_TOP_NETLIST): $(SYN_BUILD)/bond_layout/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
+	@mkdir -p $(@D)
+	parameters=$$(printf 'parameter bit %s = 1, ' $(GATE_OPTIONS)); \
+	  sed "s/^module $(BOND_SYN_TOP)(/module $(BOND_SYN_TOP) #($${parameters%, }) (/" $< > $@
+	@grep -q '^module $(BOND_SYN_TOP) #(' $@ || { echo "no module $(BOND_SYN_TOP) in $<"; rm -f $@; exit 1; }
+
+# Plusargs of each bonded test
+GATE_BOND_SEED := 251
+GATE_BOND_ARGS_test := +test=random +seed=$(GATE_BOND_SEED) +frames=2
+GATE_BOND_ARGS_xstart := +test=xstart +seed=$(GATE_BOND_SEED) +reset_cycles=1 +frames=200
+
+# The random run counts only with a framing error on one lane alone and a coded lane that stalled
+# alone for 64 cycles, because its seed and length decide whether these happen
+gate_bond_cases = awk '/^framing errors:/ { alone = $$3 + $$9 } \
+  /^cover enc_out[01]_stall_alone / { stalls += $$3 } \
+  END { printf "framing errors on one lane alone: %d, coded lane stalls alone: %d\n", alone, stalls; \
+  exit !(alone > 0 && stalls > 0) }' $(1)
+
+.PHONY: gate-bond-test-rtl gate-bond-test-netlist gate-bond-xstart-rtl gate-bond-xstart-netlist
+gate-bond-test-rtl gate-bond-xstart-rtl: gate-bond-%-rtl: $(GATE_PROFILES)
+	$(call expect_pass,timeout 3600 $(call sim_run,$(GATE_BOND_RTL),tb_bond_top,$(GATE_BOND_SEED)) \
+	  $(GATE_BOND_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/bond-$*-rtl.log)
+	$(if $(filter test,$*),@$(call gate_bond_cases,$(GATE_BUILD)/bond-$*-rtl.log))
+	@echo PASS
+
+gate-bond-test-netlist gate-bond-xstart-netlist: gate-bond-%-netlist: $(GATE_PROFILES) \
+  $(GATE_BOND_TOP_NETLIST)
+	$(call expect_pass,timeout 3600 $(call netlist_sim_run,$(GATE_BOND_NETLIST),tb_bond_top,$(GATE_BOND_SEED)) \
+	  $(GATE_BOND_ARGS_$*) +profiles=$(GATE_PROFILES),$(GATE_BUILD)/bond-$*-netlist.log)
+	$(if $(filter test,$*),@$(call gate_bond_cases,$(GATE_BUILD)/bond-$*-netlist.log))
+	@echo PASS
+
+gate: gate-test-rtl gate-test-netlist gate-xstart-netlist gate-bond-test-rtl gate-bond-test-netlist \
+  gate-bond-xstart-netlist
