@@ -195,6 +195,8 @@ slow corner and 3.125 ns.
 | formal proofs | 43 of 43 pass (39 unbounded, 2 bounded, 2 cover runs), the bonded block's lane framer among them (N slots per pair, tlast on the last alone, zero padding, drops exactly through tlast, one flag push per pair, progress), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
 | top-level test on the synthesized netlist of the layout build, a regular and an irregular profile and a commit | passes, every frame of `dec_out`, `soft_out` and `enc_out` as the model predicts | `make gate-test-netlist` |
 | start from X in the simulator, control outputs after reset | every control output known from the first cycle after reset, `soft_out_tvalid` and `soft_out_tlast` among them, and with ECC present no ECC event after frames through every stage | `make gate-xstart-netlist` |
+| bonded block: top-level random test on the synthesized shell netlist of the layout build, instances as RTL, random pairs with a framing error on one lane and one coded lane stalling alone | passes in 5,505 cycles, every pair exact on both lanes as the model predicts (8 decoded, 2 error and 10 encoder pairs), with a framing error on lane 0 alone and one on lane 1 alone and `enc_out0` stalled alone for 64 cycles | `make gate-bond-test-netlist` |
+| bonded block: start from X in the simulator, shell netlist with the instances as RTL, control outputs after reset | every control output known from the first cycle after reset, every tready, tvalid and tlast output with `pready`, `pslverr` and `irq`, then the registers of both lanes and the shell and four pairs as predicted | `make gate-bond-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.58% of lines (1,180 of 1,185) and 99.59% of branches (731 of 734) from the unit tests, the shell's unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 192 of 192 cover points hit, 151 of the single instance in its top-level runs and the stage test and 41 of the bonded block in its runs | `make coverage` |
 | CI on two cores (`taskset -c 0,1`), clean clone, empty HOME, with the bonded block (aim: 90 minutes, limit 120 minutes) | 6,405 s (106.8 minutes), over the aim: lint 1,863 s, elab 39 s, test 6,076 s (84 tests), formal 692 s (43 proofs), mutants 1,405 s (80 rows) and coverage 1 s, side by side. Every piece passed but coverage, which failed on two exclusions of the removed SECDED table functions and on the last-slot injection point; with both mended it passed on the same run's data | `taskset -c 0,1 bash .ci/run` |
@@ -362,7 +364,8 @@ Not run:
 - Line and branch coverage of the full-size top-level model, which would double
   its build. A full-size coverage build run by hand hit the same points as the
   layout and options-off builds.
-- A gate-level run of the bonded block, and a start from X of its synthesized
-  netlist. The bonded runs start from X at the RTL in the simulator.
+- A gate-level run of the bonded block with its two instances as netlists.
+  `make gate` simulates the bonded shell's synthesized netlist around RTL
+  instances.
 - The Verilator lint of the full-size and options-off bonded builds (see the
   known issues).
