@@ -30,6 +30,7 @@ class tb_ecc_tests extends tb_tests;
 
   protected bit traffic_paused;
   protected bit traffic_stop;
+  protected bit stalls_held;
   protected int injections;
   protected int stalled_arms;
   protected int flagged_frames;
@@ -177,7 +178,7 @@ class tb_ecc_tests extends tb_tests;
   protected task stall_changes();
     while (!traffic_stop) begin
       for (int n = random.between(1000, 3000); n > 0 && !traffic_stop; n--) env.cycles(1);
-      random_stalls(30, 8);
+      if (!stalls_held) random_stalls(30, 8);
     end
   endtask
 
@@ -559,11 +560,15 @@ class tb_ecc_tests extends tb_tests;
     inject(make_place(ECC_STAGES - 1, MEMORY_RECORD, 0, 1'b1), ARM_IDLE);
   endtask
 
-  // The last LLR slot of a frame is held back until the injection into stage 0 is armed, so that
-  // the injection waits in a stalled decoder and is taken by a write of that frame's last advances.
-  // The check slot of that advance is an earlier one, so these cases do not place the injection on
-  // the last slot itself, which the stage test does. A window bank may have no later write of that
-  // frame, so traffic resumes before that injection is applied, and any candidate may own its word.
+  // Injections on a frame's last slot in stage 0. A record or control injection is taken by the
+  // check record of the next frame slot to pass the check step, so the decoder must stand still
+  // with the last slot just ahead of that step. We hold the frame's last LLR slot until the next
+  // frame's descriptor is in, then send both frames back to back and hold the next frame's slot
+  // RECORD_LEAD, which stops the decoder RECORD_LEAD + 1 advances after the last slot entered.
+  // A window injection is taken by the next write of its bank, and which slot that is depends on
+  // window addresses that the ports do not show. That case still holds back the last slot itself,
+  // lets traffic resume because the bank may have no later write of that frame, and accepts any
+  // candidate as the owner.
   protected task last_slot_cases();
     int memories[3] = '{MEMORY_CONTROL, MEMORY_RECORD, MEMORY_WINDOW};
     place_t place;
@@ -572,21 +577,68 @@ class tb_ecc_tests extends tb_tests;
       place = make_place(0, memories[n], 16, 1'b0);
       quiet_decoder();
       owner = good_dec(-1, n == 0 ? SIZE_TAIL_ONLY : SIZE_BEATS);
-      env.llr.hold(owner, owner.slots - 1);
-      env.submit_dec(owner);
-      while (!env.llr.holding()) env.cycles(1);
-      wait_still(20_000, still);
-      arm(place);
-      check_still_armed(place);
-      env.llr.release_hold();
       if (place.memory == MEMORY_WINDOW) begin
+        env.llr.hold(owner, owner.slots - 1);
+        env.submit_dec(owner);
+        while (!env.llr.holding()) env.cycles(1);
+        wait_still(20_000, still);
+        arm(place);
+        check_still_armed(place);
+        env.llr.release_hold();
         traffic_paused = 1'b0;
         owner = null;
+      end else begin
+        stop_after_last_slot();
+        arm(place);
+        check_still_armed(place);
+        env.llr.release_hold();
+        stalls_held = 1'b0;
+        random_stalls(30, 8);
       end
       wait_applied(place);
       check_injection(place, ARM_INPUT_STALL);
     end
     traffic_paused = 1'b0;
+  endtask
+
+  // Slots of the next frame that the decoder takes, with continuous input, before the owner's last
+  // slot stands just ahead of the check step of stage 0. The ports do not show that depth, so it
+  // was found with the cover point ecc_inject_last_slot: with 7 an earlier slot of the owner takes
+  // the injection, and with 9 the first slot of the next frame takes it and fails the owner check.
+  localparam int RECORD_LEAD = 8;
+
+  // The owner and a short frame behind it, with the decoder stopped RECORD_LEAD + 1 advances after
+  // the owner's last slot entered. Stalls of the LLR stream and the outputs are off until the
+  // caller draws new ones. An idle LLR cycle between the frames would let an empty slot in, and an
+  // output stall could stop the decoder with slots still in its input buffer.
+  protected task stop_after_last_slot();
+    tb_dec_job follower = good_dec(-1, SIZE_ONE_BEAT);
+    longint unsigned start = bus.cycle;
+    longint unsigned cycle;
+    longint unsigned low;
+    bit still;
+    stalls_held = 1'b1;
+    env.llr.stall.set(0, 1);
+    env.dec_out.stall.set(0, 1);
+    env.soft_out.stall.set(0, 1);
+    env.llr.hold(owner, owner.slots - 1);
+    env.submit_dec(owner);
+    env.submit_dec(follower);
+    while ((!env.llr.holding() || !env.dec_desc.idle()) && bus.cycle - start < APPLY_LIMIT)
+      env.cycles(1);
+    wait_still(20_000, still);
+    cycle = bus.cycle;
+    low   = bus.advance_low;
+    env.llr.hold(follower, RECORD_LEAD);
+    while (!env.llr.holding() && bus.cycle - start < APPLY_LIMIT) env.cycles(1);
+    wait_still(20_000, still);
+    if (!still || (bus.cycle - cycle) - (bus.advance_low - low) != longint'(RECORD_LEAD) + 1)
+      env.shared.error($sformatf(
+                       "%0d advances for the last slot of %s and %0d slots of the next frame",
+                       (bus.cycle - cycle) - (bus.advance_low - low),
+                       owner.describe(),
+                       RECORD_LEAD
+                       ));
   endtask
 
   // An armed injection waits through a commit and takes the first frame of the new bank
