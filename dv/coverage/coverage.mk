@@ -18,9 +18,9 @@ COVERAGE_NO_DATA = model profiles tb_sim_% $(TB_NO_COVERAGE)
 
 # The top-level runs count the test plan's cover points themselves and print them in their logs.
 # The record-queue point and the ECC points of the bound modules are printed only when a stage
-# reaches them, and the full-size runs alone reach the window words of 32 and 48 bits. The stage
-# test's single-flip runs print the same ECC points, and they alone place an injection on a frame's
-# last slot.
+# reaches them, and the full-size runs alone reach the window words of 32 and 48 bits. The layout
+# build's ecc_single run places an injection on a frame's last slot. The stage test's single-flip
+# runs print the same ECC points and place such injections too, and their logs are read as well.
 COVERAGE_LOGS = $(foreach build,$(TB_BUILDS),$(foreach run,$(TB_RUNS_$(build)), \
   $(BUILD)/$(tb.$(build).prefix)$(call run_test,$(run))/$(call run_seed,$(run)).log)) \
   $(BUILD)/stage/verilator-ecc-single.log $(BUILD)/stage/verilator-layout-ecc-single.log
