@@ -12,6 +12,7 @@ module tb_bond_lane;
   localparam int unsigned STALL_CYCLES = 60;
   localparam int unsigned RANDOM_PAIRS = 160;
   localparam int unsigned LONG_PACKET = 40;
+  localparam int unsigned OWED_HOLD = 200;
 
   typedef struct {
     logic [LLR_SLOT_W-1:0] data;
@@ -142,6 +143,7 @@ module tb_bond_lane;
   bit split_ready;
   int unsigned frame_delay_max;
   int unsigned error_delay_max;
+  bit errors_ahead;
 
   // Progress and observations
   int unsigned errors;
@@ -165,6 +167,9 @@ module tb_bond_lane;
   bit skew_check;
   int unsigned beat;
   int unsigned flag_full_seen;
+  int unsigned owed_now[LANES];
+  int unsigned owed_most[LANES];
+  int unsigned owed_two_seen;
 
   task automatic fail(string message);
     errors++;
@@ -342,6 +347,8 @@ module tb_bond_lane;
     skew_check = 1'b0;
     frame_delay_max = 20;
     error_delay_max = 4;
+    errors_ahead = 1'b0;
+    owed_most = '{default: 0};
   endtask
 
   task automatic reset_units(int unsigned reset_cycles);
@@ -413,13 +420,23 @@ module tb_bond_lane;
     end
   endtask
 
+  // With errors_ahead an error pair starts before the slots of the error pairs ahead of it have
+  // passed. The instances never do that, but the status merge must count any number of owed pairs.
+  function automatic bit only_errors_open();
+    if (!errors_ahead || !pairs[started].error) return 1'b0;
+    for (int unsigned pair = passed_lasts; pair < started; pair++) begin
+      if (!pairs[pair].error) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Pairs start in order once described and once the previous one has ended
   task automatic start_pairs();
-    while (started < described && started <= passed_lasts) begin
+    while (started < described && (started <= passed_lasts || only_errors_open())) begin
       // Half the error frames leave soon after the pair's start, often before the framers reach
       // its end, and half much later
       if (pairs[started].error) begin
-        if ($urandom_range(1, 0) == 0) begin
+        if (errors_ahead || $urandom_range(1, 0) == 0) begin
           schedule_frame(started, $urandom_range(error_delay_max, 0));
         end else begin
           schedule_frame(started, $urandom_range(400, 50));
@@ -527,6 +544,13 @@ module tb_bond_lane;
 
       for (int lane = 0; lane < LANES; lane++) begin
         if (!flag_room[lane]) flag_full_seen |= 1 << lane;
+      end
+      // Pairs the status merge owes each lane
+      owed_now[0] = 32'(dut_status.g_lane[0].owed_count_q);
+      owed_now[1] = 32'(dut_status.g_lane[1].owed_count_q);
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (owed_now[lane] > owed_most[lane]) owed_most[lane] = owed_now[lane];
+        if (owed_most[lane] >= 2) owed_two_seen |= 1 << lane;
       end
     end
 
@@ -730,6 +754,39 @@ module tb_bond_lane;
     wait_done("random");
   endtask
 
+  // Three error frames leave while one lane has sent nothing, so the status merge owes that lane
+  // three pairs, then pairs with framing errors on both lanes whose flags must be exact. The
+  // instances start a pair only once the previous pair's last slot has passed, so in the block a
+  // lane owes at most one pair, and only this instance model lets error frames run ahead.
+  task automatic owed_phase(int lagging);
+    int leading = 1 - lagging;
+
+    reset_units(2);
+    errors_ahead = 1'b1;
+    error_delay_max = 0;
+    if (lagging == 0) begin
+      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_EXACT, 4, 0, 1'b1);
+      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 3, 1, 1'b0);
+      add_pair(SHORT_PAIR + 8, FRAMING_MISSING, FRAMING_EXACT, 2, 0, 1'b1);
+    end else begin
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 4, 1'b1);
+      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 3, 1'b0);
+      add_pair(SHORT_PAIR + 8, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b1);
+    end
+    add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 9, 1, 1'b0);
+    add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
+    add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+    add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_EARLY, 5, MIN_FRAME - 2, 1'b0);
+    lane_start[leading] = cycle + 5;
+    lane_start[lagging] = cycle + OWED_HOLD;
+    wait_done($sformatf("lane %0d behind three error frames", lagging));
+    $display("pairs owed at most: %0d on lane 0, %0d on lane 1", owed_most[0], owed_most[1]);
+    if (owed_most[lagging] < 2) fail($sformatf("lane %0d behind never owed two pairs", lagging));
+    if (dut_status.g_lane[0].owed_count_q != '0 || dut_status.g_lane[1].owed_count_q != '0) begin
+      fail("pairs still owed after the last pair");
+    end
+  endtask
+
   int unsigned random_pairs;
 
   initial begin
@@ -740,6 +797,7 @@ module tb_bond_lane;
     owed_frames = 0;
     error_flags_dropped = 0;
     flag_full_seen = 0;
+    owed_two_seen = 0;
     fault = 1'b0;
     desc_valid = 1'b0;
     llr_tvalid = '0;
@@ -764,12 +822,15 @@ module tb_bond_lane;
     limits_phase();
     random_phase(random_pairs, 1'b1);
     random_phase(random_pairs, 1'b0);
+    owed_phase(1);
+    owed_phase(0);
 
     $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
              written_flags, error_frames, owed_frames, error_flags_dropped);
     if (flag_full_seen != 3) fail("a flag FIFO never filled");
     if (owed_frames == 0) fail("no error frame came before its pair's flags");
     if (error_flags_dropped == 0) fail("no error frame dropped framing flags");
+    if (owed_two_seen != 3) fail("the status merge never owed two pairs on each lane");
     if (errors == 0) begin
       $display("PASS");
       $finish;
