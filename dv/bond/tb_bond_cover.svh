@@ -37,6 +37,7 @@ class tb_bond_cover;
     bit dropping;
     bit out_of_range;
     longint unsigned accepted;
+    longint unsigned done;
   } framing_t;
 
   // Lockstep: first cycle of difference since reset and its groups, with irq in that cycle and
@@ -58,6 +59,9 @@ class tb_bond_cover;
   protected int stall_length[2];
   protected bit stall_other_valid[2];
   protected int reach_watch[2];
+  protected int owed_before[2];
+  protected longint unsigned frames_left;
+  protected bit behind_before[2];
 
   function new(tb_bond_env environment);
     string cases[4] = '{"exact", "early", "missing", "out_of_range"};
@@ -75,6 +79,8 @@ class tb_bond_cover;
       add_point($sformatf("shell_status_lane%0d_irq_alone", lane));
       add_point($sformatf("uncorrectable_lane%0d_alone", lane));
       add_point($sformatf("window_lane%0d_inject", lane));
+      add_point($sformatf("status_owed_lane%0d", lane));
+      add_point($sformatf("error_frames_ahead_lane%0d", lane));
     end
     add_point("window_broadcast_inject_refused");
     add_point("window_lane_write_refused");
@@ -127,6 +133,8 @@ class tb_bond_cover;
     for (int lane = 0; lane < 2; lane++) begin
       llr_lane(lane);
       enc_out_lane(lane);
+      owed(lane);
+      behind(lane);
     end
     pairs();
   endfunction
@@ -145,9 +153,13 @@ class tb_bond_cover;
       framing[lane].dropping = 1'b0;
       framing[lane].out_of_range = 1'b0;
       framing[lane].accepted = 0;
+      framing[lane].done = 0;
       stall_length[lane] = 0;
       reach_watch[lane] = 0;
+      owed_before[lane] = 0;
+      behind_before[lane] = 1'b0;
     end
+    frames_left = 0;
     dec_in_flight = 1'b0;
     enc_in_flight = 0;
     difference_seen = 1'b0;
@@ -295,6 +307,7 @@ class tb_bond_cover;
     if (bond.dec_out_tvalid !== 1'b1 || lane_bus[0].dec_out_tready !== 1'b1 ||
         bond.dec_out_tlast !== 1'b1)
       return;
+    frames_left++;
     user = bond.dec_out_tuser;
     if (user[16] === 1'b1 && user[48+16] === 1'b0) hit("uncorrectable_lane0_alone");
     if (user[16] === 1'b0 && user[48+16] === 1'b1) hit("uncorrectable_lane1_alone");
@@ -331,7 +344,7 @@ class tb_bond_cover;
       if (framing[lane].out_of_range) begin
         framing[lane].out_of_range = 1'b0;
         hit($sformatf("framing_lane%0d_out_of_range", lane));
-        void'(framing[lane].lengths.pop_front());
+        next_frame(lane);
       end
       return;
     end
@@ -339,7 +352,7 @@ class tb_bond_cover;
     if (length < MIN_LENGTH || length > MAX_LENGTH) begin
       if (last) begin
         hit($sformatf("framing_lane%0d_out_of_range", lane));
-        void'(framing[lane].lengths.pop_front());
+        next_frame(lane);
       end else begin
         framing[lane].out_of_range = 1'b1;
         framing[lane].dropping = 1'b1;
@@ -364,6 +377,22 @@ class tb_bond_cover;
   protected function void next_frame(int lane);
     void'(framing[lane].lengths.pop_front());
     framing[lane].slot = 0;
+    framing[lane].done++;
+  endfunction
+
+  // The status merge owing a lane a pair, counted once each time the count leaves zero
+  protected function void owed(int lane);
+    int count = int'(bond.owed_pairs[lane]);
+    if (count > 0 && owed_before[lane] == 0) hit($sformatf("status_owed_lane%0d", lane));
+    owed_before[lane] = count;
+  endfunction
+
+  // Two frames, error frames necessarily, left on dec_out before the lane had sent all of the
+  // first one's packet
+  protected function void behind(int lane);
+    bit now = frames_left >= framing[lane].done + 2;
+    if (now && !behind_before[lane]) hit($sformatf("error_frames_ahead_lane%0d", lane));
+    behind_before[lane] = now;
   endfunction
 
   // One coded lane holding its tready low while it has a slot: for 64 cycles while the other

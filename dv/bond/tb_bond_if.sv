@@ -5,6 +5,7 @@ interface tb_bond_if
   import hv_bond_pkg::BOND_BEAT_W;
   import hv_bond_pkg::BOND_SOFT_BEAT_W;
   import hv_bond_pkg::BOND_DEC_USER_W;
+  import hv_bond_pkg::FLAG_FIFO_DEPTH;
 (
     input logic clk
 );
@@ -27,6 +28,9 @@ interface tb_bond_if
   logic [LANES-1:0] lane_llr_tlast;
   logic [LANES-1:0] lane_irq;
   logic [LANES-1:0] lane_advance;
+
+  // Inside the status merge: pairs whose error frame left before the lane pushed their flags
+  logic [LANES-1:0][$clog2(FLAG_FIFO_DEPTH+1)-1:0] owed_pairs;
 
   // Forces on lane 1's inputs, which break lockstep: held low while set
   logic force_lane1_dec_out_tready;

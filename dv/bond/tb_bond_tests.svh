@@ -407,6 +407,8 @@ class tb_bond_tests;
     env.submit_pair(good_pair());
 
     late_error_pair(disabled);
+    owed_pairs(1, disabled);
+    owed_pairs(0, disabled);
     error_burst(disabled);
 
     if (has_shortening) begin
@@ -453,6 +455,75 @@ class tb_bond_tests;
     env.submit_pair(good_pair());
     wait_queue_below(4);
   endtask
+
+  // One lane held back at the packet of an N out of range, followed by two disabled profiles
+  // with an early and a late packet on that lane. The instances discard the out-of-range pair's
+  // zero slot and emit the next error frame, so two error frames leave while the lane lags, but
+  // the lane then owes one pair only: the instances start a pair after the previous pair's last
+  // slot, which both framers deliver with that pair's flags. The pairs after them have framing
+  // errors on both lanes, and their flags must be exact.
+  protected task owed_pairs(int lane, int disabled);
+    tb_bond_pair errors[3];
+    shape_e shapes[LANES] = '{SHAPE_ANY, SHAPE_ANY};
+    int args[LANES];
+    int profile = enabled_profile();
+    int too_long = (1 << FRAME_LEN_W) - 1;
+    int length = random.between(MIN_FRAME + 8, 120);
+    int left;
+    int most = 0;
+    args[lane] = random.between(2, 40);
+    args[1-lane] = random.between(1, 40);
+    errors[0] = env.make_pair(profile, too_long, 0, CHANNEL_GARBAGE, 0.0, shapes[0], args[0],
+                              shapes[1], args[1]);
+    args[lane] = random.between(1, length - 2);
+    args[1-lane] = length;
+    errors[1] = env.make_pair(disabled, length, 0, CHANNEL_GARBAGE, 0.0, shapes[0], args[0],
+                              shapes[1], args[1]);
+    args[lane] = length + random.between(1, 8);
+    errors[2] = env.make_pair(disabled, length, 0, CHANNEL_GARBAGE, 0.0, shapes[0], args[0],
+                              shapes[1], args[1]);
+    env.lane_llr[lane].hold(errors[0].dec[lane], 0);
+    foreach (errors[n]) env.submit_pair(errors[n]);
+    env.submit_pair(framed_pair(SHAPE_EARLY, SHAPE_MISSING));
+    env.submit_pair(framed_pair(SHAPE_MISSING, SHAPE_EARLY));
+    shapes[lane]   = SHAPE_EARLY;
+    shapes[1-lane] = SHAPE_NORMAL;
+    env.submit_pair(framed_pair(shapes[0], shapes[1]));
+    env.submit_pair(good_pair());
+
+    while (!env.lane_llr[lane].holding()) env.cycles(1);
+    for (int n = 0; n < 3 * env.pairs.latency_expected && !errors[1].dec[0].checked; n++) begin
+      if (int'(bond.owed_pairs[lane]) > most) most = int'(bond.owed_pairs[lane]);
+      env.cycles(1);
+    end
+    env.cycles(64);
+    if (int'(bond.owed_pairs[lane]) > most) most = int'(bond.owed_pairs[lane]);
+    left = 0;
+    foreach (errors[n]) left += int'(errors[n].dec[0].checked);
+    $display("cycle %0d: %0d error frames left while lane %0d held back, owing at most %0d pairs",
+             lane0.cycle, left, lane, most);
+    env.cycles(random.between(1, 100));
+    env.lane_llr[lane].release_hold();
+    wait_queue_below(4);
+  endtask
+
+  // A pair of a random enabled profile with the given shapes: early on a random slot, or missing
+  // with one to three slots past N - 1
+  protected function tb_bond_pair framed_pair(shape_e shape0, shape_e shape1);
+    int length;
+    int shorten;
+    int profile = enabled_profile();
+    shape_e shapes[LANES] = '{shape0, shape1};
+    int args[LANES];
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    foreach (shapes[lane]) begin
+      args[lane] = shapes[lane] == SHAPE_EARLY ? random.between(0, length - 2) :
+          shapes[lane] == SHAPE_MISSING ? random.between(1, 3) : 0;
+    end
+    return env.make_pair(
+        profile, length, shorten, CHANNEL_AWGN, 3.5, shapes[0], args[0], shapes[1], args[1]
+    );
+  endfunction
 
   // A burst of short pairs, error pairs and early tlasts among them, with both decoder outputs
   // held for a while and then released

@@ -109,6 +109,9 @@ module tb_bond_top
   assign bond.lane_llr_tlast = {dut.u_lane1.llr_tlast, dut.u_lane0.llr_tlast};
   assign bond.lane_irq = {dut.u_lane1.irq, dut.u_lane0.irq};
   assign bond.lane_advance = {dut.u_lane1.advance, dut.u_lane0.advance};
+  assign bond.owed_pairs = {
+    dut.u_status.g_lane[1].owed_count_q, dut.u_status.g_lane[0].owed_count_q
+  };
 
   always @(bond.force_lane1_dec_out_tready)
     if (bond.force_lane1_dec_out_tready) force dut.u_lane1.dec_out_tready = 1'b0;

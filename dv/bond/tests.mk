@@ -70,3 +70,9 @@ TB_BOND_COVER_LOGS = $(foreach build,$(TB_BOND_BUILDS), \
   $(foreach run,$(TB_BOND_RUNS_$(build)) $(TB_BOND_REG_RUNS_$(build)), \
     $(BUILD)/$(tb_bond.$(build).prefix)$(word 1,$(subst :, ,$(run)))/$(word 2,$(subst :, ,$(run))).log))
 coverage: COVERAGE_LOGS += $(TB_BOND_COVER_LOGS)
+
+# Every run prints each of its points, even at zero, and the owed-pair points are also expected by
+# name, so that a run that stopped printing them fails as well
+TB_BOND_COVER_EXPECTED := status_owed_lane0 status_owed_lane1 error_frames_ahead_lane0 \
+  error_frames_ahead_lane1
+coverage: COVERAGE_EXPECTED += $(TB_BOND_COVER_EXPECTED)

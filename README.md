@@ -347,8 +347,10 @@ Known issues, none of which corrupts data or hangs the block (details in
   simulator (1,026 s on two cores alone), the Verilator lint of its layout
   build, its unit tests and twelve mutants.
 - The status merge counts the pairs whose error frame leaves before a lagging
-  lane has framed them, but no test holds a lane back behind two such error
-  frames, so a count above one has not been reached.
+  lane has framed them. In the block a lane owes at most one pair, because the
+  instances start a pair only after the previous pair's last slot, so counts
+  of two and three are reached by the lane test alone, whose instance model
+  lets error frames run ahead.
 
 Not run:
 
