@@ -37,6 +37,9 @@ interface tb_bond_if
   logic force_lane1_llr_tvalid;
   logic force_lane1_psel;
 
+  // Held low while set too, on the pready that lane 1's instance drives into the shell
+  logic force_lane1_pready;
+
   // Rising edges so far, and the slot pairs that u_lane0 took since the last clear, with the
   // edges of the first and the last
   longint unsigned cycle = 0;

@@ -43,6 +43,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       "lane_errors": test_lane_errors();
       "lockstep": test_lockstep();
       "lockstep_groups": test_lockstep_groups();
+      "lockstep_apb": test_lockstep_apb();
       "enc_stall": test_enc_stall();
       "reset": test_reset(12);
       "reset_short": test_reset(1);
@@ -980,6 +981,120 @@ class tb_bond_reg_tests extends tb_bond_tests;
       check_shell_all($sformatf("after the reset that ends the fault of group %0d", group));
     end
     reset_and_recover("the group faults");
+  endtask
+
+  // APB after a fault
+
+  // The fault comes from lane 1's psel held low for one broadcast read, with ECC_INJECT and
+  // IRQ_STATUS set apart in the two lanes beforehand. With lane 1 answering, its window returns
+  // lane 1's own values and takes its writes, and the other windows work as before. With lane 1's
+  // pready held low, every access of the broadcast window and lane 1's window ends with PSLVERR
+  // and zero data when lane 0 answers, and lane 0's window is unaffected.
+  task test_lockstep_apb();
+    logic [APB_DATA_W-1:0] inject[LANES];
+    logic [APB_DATA_W-1:0] done = 32'h1 << IRQ_COMMIT_DONE;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] table_value;
+    logic [APB_ADDR_W-1:0] table_word;
+    int profile;
+    int word;
+    env.setup_tables(PROFILES - 1);
+    profile = random.below(PROFILES);
+    word = random.below(PROFILE_WORDS);
+    table_word = env.table_address(env.shared.active_bank, profile, word);
+    table_value = tb_table_word(env.shared.active_bank, profile, word);
+    foreach (inject[lane]) inject[lane] = has_ecc ? unarmed_inject() : '0;
+    if (inject[1] == inject[0]) inject[1][INJECT_BIT0+:6] = ~inject[0][INJECT_BIT0+:6];
+
+    // Lane values apart: each lane's own ECC_INJECT, and COMMIT_DONE cleared in lane 0 alone
+    write_window(LANE0_WINDOW, ADDR_ECC_INJECT, inject[0]);
+    write_window(LANE1_WINDOW, ADDR_ECC_INJECT, inject[1]);
+    write_window(LANE0_WINDOW, ADDR_IRQ_STATUS, done);
+    foreach (env.lane_board[lane]) env.lane_board[lane].irq_expected[IRQ_COMMIT_DONE] = lane == 1;
+    check_lanes(ADDR_ECC_INJECT, inject[0], inject[1], "ECC_INJECT before the fault");
+    check_lanes(ADDR_IRQ_STATUS, '0, done, "IRQ_STATUS before the fault", done);
+
+    // Lane 1 never answers the read that makes the fault, which therefore ends with PSLVERR
+    begin_fault();
+    bond.force_lane1_psel = 1'b1;
+    env.check_at(at(BROADCAST, ADDR_ID), '0, "ID read with lane 1's psel low", '1, 1'b1);
+    bond.force_lane1_psel = 1'b0;
+    check_fault("psel of lane 1 held low", GROUPS'(1) << GROUP_APB);
+
+    // Lane 1 answering
+    check_lanes(ADDR_ECC_INJECT, inject[0], inject[1], "ECC_INJECT after the fault");
+    check_lanes(ADDR_IRQ_STATUS, '0, done, "IRQ_STATUS after the fault", done);
+    check_lanes(ADDR_ID, ID_VALUE, ID_VALUE, "ID after the fault");
+    check_lanes(table_word, table_value, table_value, "table word after the fault");
+    if (has_ecc) begin
+      inject[1] = unarmed_inject();
+      write_window(LANE1_WINDOW, ADDR_ECC_INJECT, inject[1]);
+      check_lanes(ADDR_ECC_INJECT, inject[0], inject[1], "ECC_INJECT after a lane 1 write");
+    end
+    write_window(LANE1_WINDOW, ADDR_IRQ_STATUS, done);
+    env.lane_board[1].irq_expected[IRQ_COMMIT_DONE] = 1'b0;
+    check_lanes(ADDR_IRQ_STATUS, '0, '0, "IRQ_STATUS after a lane 1 W1C", done);
+    write_window(LANE1_WINDOW, ADDR_CTRL, 32'h1 << CTRL_COMMIT);
+    value = env.irq_enable ^ (32'h1 << IRQ_DEC_UNCORRECTABLE);
+    write_window(BROADCAST, ADDR_IRQ_ENABLE, value);
+    check_lanes(ADDR_IRQ_ENABLE, value, value, "IRQ_ENABLE after a broadcast write");
+    write_window(BROADCAST, ADDR_IRQ_ENABLE, env.irq_enable);
+    check_lanes(ADDR_IRQ_ENABLE, env.irq_enable, env.irq_enable, "IRQ_ENABLE written back");
+
+    // Lane 1 silent: accesses that reach lane 1 fail and lane 0's window works. The driver fails
+    // any transfer with more than two wait states.
+    $display("cycle %0d: lane 1's pready held low", bond.cycle);
+    bond.force_lane1_pready = 1'b1;
+    lane1_silent(LANE1_WINDOW, table_word);
+    lane1_silent(BROADCAST, table_word);
+    check_shell(SHELL_STATUS_OFFSET, "with lane 1's pready low");
+    check_shell(SHELL_FAULT_OFFSET, "with lane 1's pready low");
+    env.check_at(at(LANE0_WINDOW, ADDR_ID), ID_VALUE, "lane 0 ID with lane 1's pready low");
+    env.check_at(at(LANE0_WINDOW, ADDR_ECC_INJECT), inject[0],
+                 "lane 0 ECC_INJECT with lane 1's pready low");
+    env.check_at(at(LANE0_WINDOW, ADDR_IRQ_ENABLE), env.irq_enable,
+                 "lane 0 IRQ_ENABLE with lane 1's pready low");
+    env.check_at(at(LANE0_WINDOW, table_word), table_value,
+                 "lane 0 table word with lane 1's pready low");
+    if (has_ecc) begin
+      inject[0] = unarmed_inject();
+      write_window(LANE0_WINDOW, ADDR_ECC_INJECT, inject[0]);
+      env.check_at(at(LANE0_WINDOW, ADDR_ECC_INJECT), inject[0],
+                   "lane 0 ECC_INJECT after a lane 0 write with lane 1's pready low");
+    end
+    write_window(LANE0_WINDOW, ADDR_IRQ_STATUS, done);
+    write_window(LANE0_WINDOW, ADDR_CTRL, 32'h1 << CTRL_COMMIT);
+    env.check_at(at(LANE0_WINDOW, ADDR_IRQ_STATUS), '0,
+                 "lane 0 IRQ_STATUS with lane 1's pready low", done);
+    bond.force_lane1_pready = 1'b0;
+    reset_and_recover("lane 1's pready held low after a fault");
+  endtask
+
+  // ECC_INJECT fields of a window word, with ARM clear so that nothing is injected
+  function logic [APB_DATA_W-1:0] unarmed_inject();
+    int stage = random.below(ECC_STAGES);
+    int bank = random.below(ECC_WINDOW_BANKS);
+    int bit0 = random.below(64);
+    int bit1 = random.below(64);
+    return inject_word(MEMORY_WINDOW, stage, bank, bit0, bit1, random.chance(50), 1'b0);
+  endfunction
+
+  // Reads and writes through a window that reaches lane 1, while lane 1 never answers: each ends
+  // with PSLVERR and zero read data. A broadcast write of IRQ_ENABLE writes the value it holds, so
+  // that lane 0's register is known whether or not lane 0 took it.
+  task lane1_silent(int window, logic [APB_ADDR_W-1:0] table_word);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_ADDR_W-1:0] reads[4] = '{ADDR_ID, ADDR_STATUS, ADDR_IRQ_STATUS, table_word};
+    string name = window == BROADCAST ? "broadcast" : "lane 1";
+    foreach (reads[n]) begin
+      env.read_at(at(window, reads[n]), data, 1'b1);
+      $display("cycle %0d: %s read of 0x%03h with lane 1 silent: 0x%08h", bond.cycle, name,
+               reads[n], data);
+    end
+    env.write_at(at(window, ADDR_ECC_INJECT), unarmed_inject(), 4'hf, 1'b1);
+    env.write_at(at(window, ADDR_IRQ_STATUS), '0, 4'hf, 1'b1);
+    env.write_at(at(window, ADDR_CTRL), '0, 4'hf, 1'b1);
+    if (window == BROADCAST) env.write_at(at(window, ADDR_IRQ_ENABLE), env.irq_enable, 4'hf, 1'b1);
   endtask
 
   // Coded lane stalls

@@ -125,6 +125,10 @@ module tb_bond_top
     if (bond.force_lane1_psel) force dut.u_lane1.psel = 1'b0;
     else release dut.u_lane1.psel;
 
+  always @(bond.force_lane1_pready)
+    if (bond.force_lane1_pready) force dut.u_lane1.pready = 1'b0;
+    else release dut.u_lane1.pready;
+
   assign lane0.advance = bond.lane_advance[0];
   assign lane1.advance = bond.lane_advance[1];
 
@@ -270,6 +274,7 @@ module tb_bond_top
     bond.force_lane1_dec_out_tready = 1'b0;
     bond.force_lane1_llr_tvalid = 1'b0;
     bond.force_lane1_psel = 1'b0;
+    bond.force_lane1_pready = 1'b0;
     bond.clear_pair_slots = 1'b0;
     tests = new(lane0, lane1, bond);
     tests.has_encoder = ENCODER_EN;

@@ -138,7 +138,7 @@ and of every conditional operator as branches.
 The bonded block's testbench (`dv/bond/README.rst`) runs every test in the
 simulator, which reads the bonded block in seconds, where a Verilator model of
 it took 27 CPU-minutes to build at the layout size. Its runs are listed in
-`dv/bond/tests.mk`, seventeen of them: thirteen on the layout build, three on
+`dv/bond/tests.mk`, eighteen of them: fourteen on the layout build, three on
 the options-off build at the layout size and one at full size. The shell's units
 have unit tests of their own (`dv/bond_shell`, `dv/bond_lane`, `dv/bond_top`),
 which run in Verilator with coverage and in the simulator, so the shell's lines
