@@ -135,9 +135,10 @@ instance's input. Such a fault need not cause a difference. ECC corrections,
 uncorrectable data words, stage gating and soft output change data and flags
 only, so they never cause one. After a fault the forks and the join follow lane 0's
 handshakes alone, the coded-output FIFOs still wait for room in both, and the
-outputs are undefined until reset, as after ECC_FATAL. APB keeps working for
-the broadcast window, lane 0's window and the shell registers. A lane 1 window
-access completes with lane 0, so its read data may be lost.
+outputs are undefined until reset, as after ECC_FATAL. APB keeps working, and
+no transfer waits for lane 1. A transfer that needs lane 1's answer and has not
+had it by the time lane 0 answers ends with PSLVERR, as described in
+`Address windows`_.
 
 Descriptor and information streams
 ----------------------------------
@@ -263,14 +264,40 @@ base     window      behavior
 =======  ==========  ===========================================================
 
 Registers are decoded on ``paddr[11:2]``. An instance-window transfer completes
-when lane 0's does, with the wait states of the instance (none for registers and
-table writes, one for table reads). A shell register transfer completes with
-no wait state. A transfer that returns PSLVERR returns zero read data.
+when lane 0 answers, with the wait states of the instance (none for registers
+and table writes, one for table reads), so lane 1 never holds up the port. A
+shell register transfer completes with no wait state. A transfer that returns
+PSLVERR returns zero read data.
 
 For example, to inject a single flip into lane 1, software writes 0x0005_0A01
 to 0x206C. Lane 1 takes the injection and lane 0 sees a read of ECC_INJECT.
 Lane 1's ECC_CORRECTED, read at 0x2060, then counts the correction, while a
 read at 0x0060 returns lane 0's count.
+
+Every transfer of the broadcast window and of lane 1's window needs lane 1's
+answer, because lane 1 takes its write or lane 1's response is part of the
+result. Lane 1 answers a transfer with its pready high in the transfer's access
+phase, and its read data and pslverr are used only from that answer. If lane 1
+answers in an earlier cycle than lane 0, the bridge keeps the answer and
+deselects lane 1 for the rest of the transfer, in every instance window, so
+that lane 1 never sees an access twice. If lane 1 has not answered by the cycle
+in which the transfer completes, the transfer ends with PSLVERR and zero read
+data, and an answer that lane 1 gives later is dropped. A transfer of lane 0's
+window does not need lane 1, which sees a read whose answer is dropped, and it
+completes as if lane 1 were not there.
+
+=======================  ========================================================
+lane 1 answers           broadcast or lane 1 window transfer
+=======================  ========================================================
+with lane 0              as in the window table
+before lane 0            as in the window table, with lane 1's kept answer
+after lane 0, or never   PSLVERR, zero read data
+=======================  ========================================================
+
+Before a fault both lanes answer in the same cycle, so these cases change
+nothing that software sees. After a fault a broadcast write that ends with
+PSLVERR for want of lane 1's answer has still been taken by lane 0, and a
+CLEAR_COUNTERS in it still clears the shell counters.
 
 Shell registers
 ---------------
@@ -336,6 +363,8 @@ lanes out of lockstep                    LOCKSTEP_FAULT, SHELL_FAULT, interrupt 
                                          outputs undefined until reset
 refused lane-window write, broadcast     PSLVERR, no effect, read data zero
 ECC_INJECT write, unmapped shell offset
+broadcast or lane 1 window transfer      PSLVERR, read data zero, a broadcast write still
+without lane 1's answer                  taken by lane 0
 =======================================  ==================================================
 
 Every error of an instance (invalid descriptors, commits, ECC) is handled by

@@ -2,6 +2,8 @@
 // instances or to the shell registers as it is. Every instance-window access reaches both instances
 // in the same cycle, and a write that a lane must not take reaches that lane as a read of the same
 // address. A transfer completes with lane 0 or with the shell registers, through no register.
+// Lane 1's answer is used only within its own transfer, kept if it comes early, and a broadcast or
+// lane 1 window transfer that completes without it ends with PSLVERR.
 module hv_bond_apb
   import hv_pkg::*;
   import hv_bond_pkg::*;
@@ -47,12 +49,18 @@ module hv_bond_apb
   logic lanes_ored;
   logic [APB_DATA_W-1:0] lane_data;
   logic lane_error;
+  logic lane1_needed;
+  logic lane_access;
+  logic lane1_selected;
+  logic lane1_answered_q;
+  logic lane1_error_q;
+  logic [APB_DATA_W-1:0] lane1_data_q;
+  logic lane1_answered;
+  logic lane1_error;
+  logic [APB_DATA_W-1:0] lane1_data;
   logic response_ready;
   logic response_error;
   logic [APB_DATA_W-1:0] response_data;
-
-  logic unused_inputs;
-  assign unused_inputs = clk ^ rst_n;
 
   // Window decode
   assign window = window_e'(paddr[BOND_ADDR_W-1-:WINDOW_W]);
@@ -61,6 +69,7 @@ module hv_bond_apb
   assign instance_window = window != WINDOW_SHELL;
   assign lane_register = index == INDEX_ECC_INJECT || index == INDEX_IRQ_STATUS;
   assign lanes_ored = index == INDEX_STATUS || index == INDEX_IRQ_STATUS;
+  assign lane1_needed = window == WINDOW_BROADCAST || window == WINDOW_LANE1;
 
   // Lanes that take a write
   always_comb begin
@@ -85,8 +94,8 @@ module hv_bond_apb
   assign lane0.pprot = pprot;
 
   assign lane1.paddr = offset;
-  assign lane1.psel = psel && instance_window;
-  assign lane1.penable = penable && instance_window;
+  assign lane1.psel = psel && lane1_selected;
+  assign lane1.penable = penable && lane1_selected;
   assign lane1.pwrite = pwrite && write_taken[1];
   assign lane1.pwdata = pwdata;
   assign lane1.pstrb = pwrite && write_taken[1] ? pstrb : '0;
@@ -101,16 +110,38 @@ module hv_bond_apb
   assign shell.pstrb = pstrb;
   assign shell.pprot = pprot;
 
-  // Response of the instances
+  // Lane 1 answering ahead of lane 0. Its answer is kept and lane 1 deselected from the next cycle
+  // to the end of the transfer, so that it never takes the access twice. Before a fault the lanes
+  // answer in the same cycle, and neither the register nor the deselection comes into play.
+  assign lane_access = psel && penable && instance_window;
+  assign lane1_selected = instance_window && !lane1_answered_q;
+  assign lane1_answered = lane1_answered_q || lane1.pready;
+  assign lane1_error = lane1_answered_q ? lane1_error_q : lane1.pslverr;
+  assign lane1_data = lane1_answered_q ? lane1_data_q : lane1.prdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane1_answered_q <= 1'b0;
+      lane1_error_q <= 1'b0;
+    end else begin
+      lane1_answered_q <= lane_access && !lane0.pready && lane1_answered;
+      lane1_error_q <= lane1_error;
+    end
+  end
+
+  always_ff @(posedge clk) lane1_data_q <= lane1_data;
+
+  // Response of the instances. A transfer that needs lane 1's answer ends with PSLVERR when lane 1
+  // has not answered it by the time lane 0 does.
   always_comb begin
     case (window)
       WINDOW_BROADCAST: begin
-        lane_data  = lanes_ored ? lane0.prdata | lane1.prdata : lane0.prdata;
-        lane_error = lane0.pslverr || lane1.pslverr;
+        lane_data  = lanes_ored ? lane0.prdata | lane1_data : lane0.prdata;
+        lane_error = lane0.pslverr || lane1_error;
       end
       WINDOW_LANE1: begin
-        lane_data  = lane1.prdata;
-        lane_error = lane1.pslverr;
+        lane_data  = lane1_data;
+        lane_error = lane1_error;
       end
       default: begin
         lane_data  = lane0.prdata;
@@ -120,7 +151,8 @@ module hv_bond_apb
   end
 
   assign response_ready = instance_window ? lane0.pready : shell.pready;
-  assign response_error = instance_window ? refused || lane_error : shell.pslverr;
+  assign response_error = instance_window ?
+      refused || lane_error || lane1_needed && !lane1_answered : shell.pslverr;
   assign response_data = instance_window ? lane_data : shell.prdata;
 
   // Both completers already hold pready low in reset. A refused write leaves the lanes reading, so

@@ -910,19 +910,20 @@ class tb_bond_reg_tests extends tb_bond_tests;
     check_shell_all("after clearing LOCKSTEP");
     check_irq("after clearing LOCKSTEP");
 
-    // A later difference changes neither SHELL_FAULT nor LOCKSTEP_FAULT
+    // A later difference changes neither SHELL_FAULT nor LOCKSTEP_FAULT. Lane 1 never answers the
+    // broadcast read, which therefore ends with PSLVERR.
     bond.force_lane1_psel = 1'b1;
-    env.read_at(at(BROADCAST, ADDR_ID), data);
+    env.read_at(at(BROADCAST, ADDR_ID), data, 1'b1);
     bond.force_lane1_psel = 1'b0;
     check_shell(SHELL_STATUS_OFFSET, "after a second difference");
     check_shell(SHELL_FAULT_OFFSET, "after a second difference");
     reset_and_recover("a fault on dec_out_tready");
 
-    // psel: lane 1 sees no access
+    // psel: lane 1 sees no access, so the broadcast read ends with PSLVERR and zero data
     begin_fault();
     bond.force_lane1_psel = 1'b1;
-    env.check_at(at(BROADCAST, env.table_address(env.shared.active_bank, 0, 0)), tb_table_word(
-                 env.shared.active_bank, 0, 0), "table word read with lane 1's psel low");
+    env.check_at(at(BROADCAST, env.table_address(env.shared.active_bank, 0, 0)), '0,
+                 "table word read with lane 1's psel low", '1, 1'b1);
     bond.force_lane1_psel = 1'b0;
     check_fault("psel of lane 1 held low", GROUPS'(1) << GROUP_APB);
     reset_and_recover("a fault on psel");

@@ -14,6 +14,8 @@ module tb_apb_completer
     input logic refuse_writes,
     // One more wait state on every transfer, which breaks lockstep
     input logic extra_wait,
+    // pready held low, as by a force on the instance's pin. The access still takes effect.
+    input logic ready_held_low,
 
     // The access being completed, in the cycle of pready
     output access_t seen
@@ -34,6 +36,8 @@ module tb_apb_completer
   logic [APB_DATA_W-1:0] memory[int unsigned];
   logic [APB_DATA_W-1:0] byte_mask;
   int unsigned waits;
+  logic ready;
+  logic answered_q;
 
   function automatic logic [APB_DATA_W-1:0] stored_word(int unsigned index);
     return memory.exists(index) ? memory[index] : initial_word(LANE, index);
@@ -88,10 +92,19 @@ module tb_apb_completer
     end
   end
 
-  assign apb.pready = rst_n && state_q == RESPOND;
-  assign apb.pslverr = apb.pready && error_q;
-  assign apb.prdata = apb.pready ? read_value_q : '0;
-  assign seen = apb.pready ? request_q : '0;
+  // An access answered on the link must not be shown again in the next cycle
+  always @(posedge clk) begin
+    if (rst_n && answered_q && apb.psel && apb.penable) begin
+      $error("lane %0d shown an access that it has answered", LANE);
+    end
+    answered_q <= rst_n && apb.pready && apb.psel && apb.penable;
+  end
+
+  assign ready = rst_n && state_q == RESPOND;
+  assign apb.pready = ready && !ready_held_low;
+  assign apb.pslverr = ready && error_q;
+  assign apb.prdata = ready ? read_value_q : '0;
+  assign seen = ready ? request_q : '0;
 
   logic unused_inputs;
   assign unused_inputs = ^apb.pprot;

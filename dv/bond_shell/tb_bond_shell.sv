@@ -42,6 +42,14 @@ module tb_bond_shell
   localparam logic [SOURCES-1:0] IRQ_ENABLE_RESET = 5'h1F;
   localparam int unsigned IRQ_LOCKSTEP = 0;
 
+  // When lane 1 answers a transfer, against lane 0
+  typedef enum int {
+    WITH_LANE0,
+    AHEAD,
+    BEHIND,
+    SILENT
+  } lane1_timing_e;
+
   // What a transfer looks like to an instance
   typedef enum int {
     SEES_NOTHING,
@@ -65,6 +73,7 @@ module tb_bond_shell
   logic [LANES-1:0] lane_irq;
   logic [LANES-1:0] refuse_writes;
   logic [LANES-1:0] extra_wait;
+  logic [LANES-1:0] ready_held_low;
   hv_bond_pkg::lane_control_t [LANES-1:0] control;
   hv_bond_pkg::lane_control_t shared_control;
   hv_bond_pkg::lane_control_t lane1_flip;
@@ -120,6 +129,7 @@ module tb_bond_shell
         .apb(lane_link[l]),
         .refuse_writes(refuse_writes[l]),
         .extra_wait(extra_wait[l]),
+        .ready_held_low(ready_held_low[l]),
         .seen(seen[l])
     );
   end
@@ -351,14 +361,24 @@ module tb_bond_shell
     return {2'(window), offset};
   endfunction
 
+  // How lane 1 answers against lane 0: apart in some cycle, or not yet when lane 0 does
+  function automatic bit lanes_apart();
+    return ready_held_low[1] || extra_wait[1] != extra_wait[0];
+  endfunction
+
+  function automatic bit lane1_behind();
+    return ready_held_low[1] || extra_wait[1] > extra_wait[0];
+  endfunction
+
   // One transfer, checked against the address windows: response, wait states, what each instance
-  // saw, and the clear of the counters
+  // saw, the clear of the counters, and the lockstep difference of lanes that answer apart
   task automatic check_transfer(int window, logic [APB_ADDR_W-1:0] offset, bit write,
                                 logic [APB_DATA_W-1:0] data = '0, logic [3:0] strobe = 4'hF);
     sees_e sees[LANES];
     bit lane_error[LANES];
     bit refused;
     bit clears;
+    bit lane1_missing;
     logic [APB_ADDR_W-1:0] word;
     logic [APB_DATA_W-1:0] expected_data;
     logic expected_error;
@@ -390,7 +410,8 @@ module tb_bond_shell
       endcase
     end
     refused = write && window != SHELL && sees[0] != SEES_WRITE && sees[1] != SEES_WRITE;
-    clears  = window == BROADCAST && write && word == INSTANCE_CTRL && strobe[0] && data[1];
+    lane1_missing = (window == BROADCAST || window == LANE1_WINDOW) && lane1_behind();
+    clears = window == BROADCAST && write && word == INSTANCE_CTRL && strobe[0] && data[1];
 
     // Response
     if (window == SHELL) begin
@@ -418,7 +439,7 @@ module tb_bond_shell
           expected_data  = lane_word(1, offset);
         end
       endcase
-      expected_error = expected_error || refused;
+      expected_error = expected_error || refused || lane1_missing;
       if (write || expected_error) expected_data = '0;
       expected_waits = int'(sees[0] == SEES_READ && table_offset(offset)) + int'(extra_wait[0]);
     end
@@ -430,6 +451,12 @@ module tb_bond_shell
           "%s: pslverr %0b, expected %0b", where, error, expected_error));
     check(read_data === expected_data, $sformatf(
           "%s: prdata 0x%08h, expected 0x%08h", where, read_data, expected_data));
+
+    // A lane 1 a wait state behind answers in the cycle after completion, to an idle bus
+    if (window != SHELL && lanes_apart()) begin
+      if (extra_wait[1] > extra_wait[0]) @(negedge clk);
+      model_difference(8'h80);
+    end
 
     // What each instance saw
     access_cycle = 0;
@@ -549,6 +576,7 @@ module tb_bond_shell
     clear_cycle.delete();
     refuse_writes = '0;
     extra_wait = '0;
+    ready_held_low = '0;
     model_reset();
     rst_n = 1'b1;
     check_transfer(first_window, first_offset, first_write, $urandom, 4'hF);
@@ -793,24 +821,11 @@ module tb_bond_shell
     return flip;
   endfunction
 
-  // A table read with one lane a wait state behind: the transfer completes with lane 0 and the
-  // read data is undefined
+  // A table read with one lane a wait state behind: the transfer completes with lane 0, with
+  // PSLVERR when lane 1 is behind, and the APB group differs
   task automatic late_lane(int late);
-    logic [APB_DATA_W-1:0] read_data;
-    logic error;
-    int unsigned waits;
     extra_wait[late] = 1'b1;
-    apb_transfer(1'b0, address_of(BROADCAST, INSTANCE_TABLE + 12'h100), '0, '0, read_data, error,
-                 waits);
-    check(waits == 1 + int'(late == 0), $sformatf("%0d wait states with lane %0d late", waits, late
-          ));
-    @(negedge clk);
-    for (int l = 0; l < LANES; l++) begin
-      check(seen_queue[l].size() == 1, $sformatf("lane %0d did not complete its access", l));
-      seen_queue[l].delete();
-      seen_cycle[l].delete();
-    end
-    model_difference(8'h80);
+    check_transfer(BROADCAST, INSTANCE_TABLE + 12'h100, 1'b0);
     check_irq();
   endtask
 
@@ -855,6 +870,93 @@ module tb_bond_shell
       late_lane(late);
     end
     reset_block(SHELL, REG_FAULT, 1'b0);
+    check_shell_registers();
+  endtask
+
+  task automatic set_lane1_timing(lane1_timing_e timing);
+    extra_wait = '0;
+    ready_held_low = '0;
+    case (timing)
+      AHEAD:   extra_wait[0] = 1'b1;
+      BEHIND:  extra_wait[1] = 1'b1;
+      SILENT:  ready_held_low[1] = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  // Lane 1 answering with lane 0, a cycle ahead of it, a cycle behind it and never, in every
+  // instance window, reads and writes, with and without its own PSLVERR. Every case but the first
+  // breaks lockstep, so each starts from reset.
+  task automatic test_lane1_answers();
+    for (int timing = WITH_LANE0; timing <= SILENT; timing++) begin
+      reset_block(SHELL, REG_FAULT, 1'b0);
+      set_lane1_timing(lane1_timing_e'(timing));
+      for (int window = BROADCAST; window <= LANE1_WINDOW; window++) begin
+        check_transfer(window, INSTANCE_STATUS, 1'b0);
+        check_transfer(window, INSTANCE_ID, 1'b0);
+        check_transfer(window, INSTANCE_IRQ_STATUS, 1'b1, 32'h0000_0041, 4'b0001);
+        check_transfer(window, INSTANCE_IRQ_STATUS, 1'b0);
+        check_transfer(window, INSTANCE_ECC_INJECT, 1'b1, 32'h0003_0A01);
+        check_transfer(window, INSTANCE_ECC_INJECT, 1'b0);
+        check_transfer(window, INSTANCE_TABLE + 12'h0C0, 1'b1, 32'h5A5A_A5A5);
+        check_transfer(window, INSTANCE_TABLE + 12'h0C0, 1'b0);
+        check_transfer(window, 12'h050, 1'b0);
+        refuse_writes = 2'b10;
+        check_transfer(window, INSTANCE_IRQ_STATUS, 1'b1, 32'h0000_0001, 4'b0001);
+        check_transfer(window, INSTANCE_TABLE + 12'h0C4, 1'b1, 32'h0000_0001);
+        refuse_writes = '0;
+      end
+      check_transfer(BROADCAST, INSTANCE_CTRL, 1'b1, CTRL_CLEAR_COUNTERS);
+      check_shell_registers();
+    end
+  endtask
+
+  // An answer of lane 1 after completion is dropped, also in the setup phase of the next transfer,
+  // which lane 1 then misses, so that transfer ends with PSLVERR too
+  task automatic test_late_answer_dropped();
+    logic [APB_DATA_W-1:0] read_data;
+    logic error;
+    int unsigned waits;
+    reset_block(SHELL, REG_FAULT, 1'b0);
+    set_lane1_timing(BEHIND);
+    apb_transfer(1'b0, address_of(LANE1_WINDOW, INSTANCE_STATUS), '0, '0, read_data, error, waits);
+    check(error && read_data == '0, "lane 1 behind: no PSLVERR");
+    set_lane1_timing(WITH_LANE0);
+    apb_transfer(1'b0, address_of(LANE1_WINDOW, INSTANCE_ID), '0, '0, read_data, error, waits);
+    check(error && read_data == '0, "late answer of lane 1 taken by the next transfer");
+    check(seen_queue[0].size() == 2 && seen_queue[1].size() == 1, $sformatf(
+          "lanes completed %0d and %0d accesses, expected 2 and 1",
+          seen_queue[0].size(),
+          seen_queue[1].size()
+          ));
+    for (int l = 0; l < LANES; l++) begin
+      seen_queue[l].delete();
+      seen_cycle[l].delete();
+    end
+    model_difference(8'h80);
+    check_transfer(LANE1_WINDOW, INSTANCE_ID, 1'b0);
+    check_shell_registers();
+  endtask
+
+  // Reset while lane 1's early answer is kept and lane 1 deselected: the next lane 1 access is
+  // answered as usual
+  task automatic test_reset_after_early_answer();
+    reset_block(SHELL, REG_FAULT, 1'b0);
+    set_lane1_timing(AHEAD);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = address_of(LANE1_WINDOW, INSTANCE_TABLE + 12'h040);
+    pstrb = '0;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (2) @(negedge clk);
+    check(lane_link[0].psel && !lane_link[1].psel, "lane 1 not deselected after its early answer");
+    check(seen_queue[0].size() == 0 && seen_queue[1].size() == 1, "lane 1 did not answer early");
+    seen_queue[1].delete();
+    seen_cycle[1].delete();
+    reset_block(LANE1_WINDOW, INSTANCE_STATUS, 1'b0);
+    check_transfer(LANE1_WINDOW, INSTANCE_TABLE + 12'h040, 1'b0);
     check_shell_registers();
   endtask
 
@@ -921,6 +1023,7 @@ module tb_bond_shell
     for (int unsigned t = 0; t < transfers; t++) begin
       if ($urandom_range(0, 15) == 0) refuse_writes = $urandom_range(0, 4) == 0 ? 2'($urandom) : '0;
       if ($urandom_range(0, 7) == 0) lane_irq = 2'($urandom);
+      if ($urandom_range(0, 63) == 0) set_lane1_timing(lane1_timing_e'($urandom_range(0, 3)));
       window = $urandom_range(0, 3);
       check_transfer(window, random_offset(window), 1'($urandom), $urandom, 4'($urandom));
       if ($urandom_range(0, 3) == 0) pulse_flags(4'($urandom));
@@ -929,6 +1032,7 @@ module tb_bond_shell
       check_irq();
     end
     refuse_writes = '0;
+    set_lane1_timing(WITH_LANE0);
     check_shell_registers();
   endtask
 
@@ -947,6 +1051,7 @@ module tb_bond_shell
     lane_irq = '0;
     refuse_writes = '0;
     extra_wait = '0;
+    ready_held_low = '0;
     lane1_flip = '0;
     events.written = '0;
     model_reset();
@@ -961,6 +1066,9 @@ module tb_bond_shell
     test_w1c_race();
     test_counters();
     test_lockstep();
+    test_lane1_answers();
+    test_late_answer_dropped();
+    test_reset_after_early_answer();
     test_reset_in_transfer();
     reset_block(LANE0_WINDOW, INSTANCE_ECC_INJECT, 1'b1);
     test_random(RANDOM_TRANSFERS);

@@ -1,4 +1,5 @@
-// Assertions on the APB bridge of the bonded block: windows, lane writes, refusals and protocol
+// Assertions on the APB bridge of the bonded block: windows, lane writes, refusals, lane 1's answers
+// and protocol
 module hv_bond_apb_checker
   import hv_pkg::*;
   import hv_bond_pkg::*;
@@ -29,6 +30,8 @@ module hv_bond_apb_checker
     input logic [LINKS-1:0][APB_DATA_W-1:0] link_pwdata,
     input logic [LINKS-1:0][           3:0] link_pstrb,
     input logic [LINKS-1:0]                 link_pready,
+    input logic [LINKS-1:0][APB_DATA_W-1:0] link_prdata,
+    input logic [LINKS-1:0]                 link_pslverr,
 
     input logic clear_counters
 );
@@ -38,6 +41,7 @@ module hv_bond_apb_checker
   localparam int unsigned LANE1 = 1;
 
   localparam logic [INDEX_W-1:0] INDEX_CTRL = ADDR_CTRL[APB_ADDR_W-1:2];
+  localparam logic [INDEX_W-1:0] INDEX_STATUS = ADDR_STATUS[APB_ADDR_W-1:2];
   localparam logic [INDEX_W-1:0] INDEX_IRQ_STATUS = ADDR_IRQ_STATUS[APB_ADDR_W-1:2];
   localparam logic [INDEX_W-1:0] INDEX_ECC_INJECT = ADDR_ECC_INJECT[APB_ADDR_W-1:2];
 
@@ -51,6 +55,17 @@ module hv_bond_apb_checker
   logic refused_write;
   logic completes;
   logic clear_write;
+  logic lane_access;
+  logic lane1_needed;
+  logic lane1_answer;
+  logic lane1_kept_q;
+  logic [APB_DATA_W-1:0] kept_data_q;
+  logic kept_error_q;
+  logic lane1_answered;
+  logic [APB_DATA_W-1:0] lane1_data;
+  logic lane1_error;
+  logic expected_error;
+  logic [APB_DATA_W-1:0] expected_data;
 
   default clocking @(posedge clk);
   endclocking
@@ -73,6 +88,42 @@ module hv_bond_apb_checker
   assign completes = psel && penable && pready;
   assign clear_write = psel && penable && pwrite && window == WINDOW_BROADCAST &&
       index == INDEX_CTRL && pstrb[0] && pwdata[CTRL_CLEAR_COUNTERS_BIT];
+
+  // Lane 1's answer to the transfer in progress: pready in an access phase of its link, in this
+  // cycle or kept from an earlier cycle of the same transfer. It is kept only from a cycle in which
+  // lane 0 is not ready, which is a difference of the lockstep check's APB group.
+  assign lane_access = instance_access && penable;
+  assign lane1_needed = window == WINDOW_BROADCAST || window == WINDOW_LANE1;
+  assign lane1_answer = link_psel[LANE1] && link_penable[LANE1] && link_pready[LANE1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane1_kept_q <= 1'b0;
+    end else if (lane_access && !link_pready[LANE0] && lane1_answer) begin
+      lane1_kept_q <= 1'b1;
+      kept_data_q  <= link_prdata[LANE1];
+      kept_error_q <= link_pslverr[LANE1];
+    end else if (!lane_access || link_pready[LANE0]) begin
+      lane1_kept_q <= 1'b0;
+    end
+  end
+
+  assign lane1_answered = lane1_kept_q || lane1_answer;
+  assign lane1_data = lane1_kept_q ? kept_data_q : link_prdata[LANE1];
+  assign lane1_error = lane1_kept_q ? kept_error_q : link_pslverr[LANE1];
+
+  // Response of a completing instance-window transfer, from the address windows
+  always_comb begin
+    expected_error = refused_write;
+    expected_data  = link_prdata[LANE0];
+    if (window != WINDOW_LANE1) expected_error |= link_pslverr[LANE0];
+    if (lane1_needed) expected_error |= !lane1_answered || lane1_error;
+    if (window == WINDOW_LANE1) expected_data = lane1_data;
+    if (window == WINDOW_BROADCAST && (index == INDEX_STATUS || index == INDEX_IRQ_STATUS)) begin
+      expected_data |= lane1_data;
+    end
+    if (pwrite || expected_error) expected_data = '0;
+  end
 
   // Reset outputs
   reset_outputs_low :
@@ -97,6 +148,7 @@ module hv_bond_apb_checker
   assert property (prdata != '0 |-> pready && !pwrite)
   else $error("prdata nonzero outside a completing read");
 
+  // Completion never waits on lane 1
   instance_completes_with_lane0 :
   assert property (psel && penable && window != WINDOW_SHELL |-> pready == link_pready[LANE0])
   else $error("instance-window transfer not completing with lane 0");
@@ -105,11 +157,12 @@ module hv_bond_apb_checker
   assert property (psel && penable && window == WINDOW_SHELL |-> pready == link_pready[SHELL_LINK])
   else $error("shell transfer not completing with the shell registers");
 
-  // Selection: both lanes together for instance windows, the shell alone for its window
+  // Selection: both lanes together for instance windows, until lane 1 has answered alone, and the
+  // shell alone for its window
   lanes_together :
-  assert property (link_psel[LANE0] == link_psel[LANE1] &&
-      link_penable[LANE0] == link_penable[LANE1] &&
-      (!link_psel[LANE0] || link_paddr[LANE0] == link_paddr[LANE1]))
+  assert property (link_psel[LANE1] == (link_psel[LANE0] && !lane1_kept_q) &&
+      link_penable[LANE1] == (link_penable[LANE0] && !lane1_kept_q) &&
+      (!link_psel[LANE1] || link_paddr[LANE0] == link_paddr[LANE1]))
   else $error("lanes selected apart");
 
   lanes_follow_port :
@@ -167,11 +220,34 @@ module hv_bond_apb_checker
     else $error("lane %0d write data differs from the port", l);
   end
 
+  // Lane 1's answer: used only within its transfer, PSLVERR without it
+  error_rule :
+  assert property (completes && window != WINDOW_SHELL |-> pslverr == expected_error)
+  else $error("pslverr %b, expected %b", $sampled(pslverr), $sampled(expected_error));
+
+  unanswered_errors :
+  assert property (completes && lane1_needed && !lane1_answered |-> pslverr && prdata == '0)
+  else $error("transfer needing lane 1 completed without its answer and without PSLVERR");
+
+  lane1_data_only_answered :
+  assert property (completes && !pwrite && !pslverr && window == WINDOW_LANE1 |-> lane1_answered)
+  else $error("lane 1 window read returned data that lane 1 did not answer");
+
+  read_data_rule :
+  assert property (completes && window != WINDOW_SHELL && !pslverr |-> prdata == expected_data)
+  else $error("prdata 0x%08h, expected 0x%08h", $sampled(prdata), $sampled(expected_data));
+
   // APB protocol on the links. The bridge ends an instance-window transfer with lane 0, so both
-  // lane links hold their access until lane 0 is ready.
+  // lane links hold their access until lane 0 is ready, lane 1's only until it answers.
   for (genvar k = 0; k < LINKS; k++) begin : g_link
     logic leader_ready;
-    assign leader_ready = k == SHELL_LINK ? link_pready[SHELL_LINK] : link_pready[LANE0];
+    if (k == SHELL_LINK) begin : g_shell
+      assign leader_ready = link_pready[SHELL_LINK];
+    end else if (k == LANE1) begin : g_lane1
+      assign leader_ready = link_pready[LANE0] || link_pready[LANE1];
+    end else begin : g_lane0
+      assign leader_ready = link_pready[LANE0];
+    end
 
     enable_with_select :
     assert property (link_penable[k] |-> link_psel[k])

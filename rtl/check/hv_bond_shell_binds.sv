@@ -18,6 +18,8 @@ bind hv_bond_apb hv_bond_apb_checker u_hv_bond_apb_checker (
     .link_pwdata({shell.pwdata, lane1.pwdata, lane0.pwdata}),
     .link_pstrb({shell.pstrb, lane1.pstrb, lane0.pstrb}),
     .link_pready({shell.pready, lane1.pready, lane0.pready}),
+    .link_prdata({shell.prdata, lane1.prdata, lane0.prdata}),
+    .link_pslverr({shell.pslverr, lane1.pslverr, lane0.pslverr}),
     .clear_counters(events.clear_counters)
 );
 

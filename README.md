@@ -338,8 +338,7 @@ Known issues, none of which corrupts data or hangs the block (details in
   options-off bonded builds take about 18 GB in it, and slang and the design
   rules read them instead.
 - While the other lane has no slot in the shell, a lane takes up to 67 slots
-  before its tready falls, and after a lockstep fault lane 1's window may lose
-  read data until reset.
+  before its tready falls.
 - The mutant table holds its two waived rows, and two more lines of the shell
   registers would give equivalent faults, so a later draw must leave them out.
 - CI takes 106.8 minutes on two cores, over the aim of 90 and under the limit
