@@ -109,6 +109,9 @@ module tb_bond_top
   assign bond.lane_llr_tlast = {dut.u_lane1.llr_tlast, dut.u_lane0.llr_tlast};
   assign bond.lane_irq = {dut.u_lane1.irq, dut.u_lane0.irq};
   assign bond.lane_advance = {dut.u_lane1.advance, dut.u_lane0.advance};
+  assign bond.owed_pairs = {
+    dut.u_status.g_lane[1].owed_count_q, dut.u_status.g_lane[0].owed_count_q
+  };
 
   always @(bond.force_lane1_dec_out_tready)
     if (bond.force_lane1_dec_out_tready) force dut.u_lane1.dec_out_tready = 1'b0;
@@ -121,6 +124,10 @@ module tb_bond_top
   always @(bond.force_lane1_psel)
     if (bond.force_lane1_psel) force dut.u_lane1.psel = 1'b0;
     else release dut.u_lane1.psel;
+
+  always @(bond.force_lane1_pready)
+    if (bond.force_lane1_pready) force dut.u_lane1.pready = 1'b0;
+    else release dut.u_lane1.pready;
 
   assign lane0.advance = bond.lane_advance[0];
   assign lane1.advance = bond.lane_advance[1];
@@ -269,6 +276,7 @@ module tb_bond_top
     bond.force_lane1_dec_out_tready = 1'b0;
     bond.force_lane1_llr_tvalid = 1'b0;
     bond.force_lane1_psel = 1'b0;
+    bond.force_lane1_pready = 1'b0;
     bond.clear_pair_slots = 1'b0;
     tests = new(lane0, lane1, bond);
     tests.has_encoder = ENCODER_EN;

@@ -58,7 +58,7 @@ $(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_profiles,$(build))) \
 
 # Register, ECC, lockstep, reset and coded lane stall runs
 TB_BOND_REG_RUNS_bond_layout := registers:231 commit:232 lane_errors:233 lockstep:234 \
-  lockstep_groups:235 enc_stall:236 reset:237 reset_short:238
+  lockstep_groups:235 enc_stall:236 reset:237 reset_short:238 lockstep_apb:239
 TB_BOND_REG_RUNS_bond_options_off := registers:241 reset:242
 $(foreach build,bond_layout bond_options_off,$(foreach run,$(TB_BOND_REG_RUNS_$(build)), \
   $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
@@ -70,3 +70,9 @@ TB_BOND_COVER_LOGS = $(foreach build,$(TB_BOND_BUILDS), \
   $(foreach run,$(TB_BOND_RUNS_$(build)) $(TB_BOND_REG_RUNS_$(build)), \
     $(BUILD)/$(tb_bond.$(build).prefix)$(word 1,$(subst :, ,$(run)))/$(word 2,$(subst :, ,$(run))).log))
 coverage: COVERAGE_LOGS += $(TB_BOND_COVER_LOGS)
+
+# Every run prints each of its points, even at zero, and the owed-pair points are also expected by
+# name, so that a run that stopped printing them fails as well
+TB_BOND_COVER_EXPECTED := status_owed_lane0 status_owed_lane1 error_frames_ahead_lane0 \
+  error_frames_ahead_lane1
+coverage: COVERAGE_EXPECTED += $(TB_BOND_COVER_EXPECTED)

@@ -138,7 +138,7 @@ and of every conditional operator as branches.
 The bonded block's testbench (`dv/bond/README.rst`) runs every test in the
 simulator, which reads the bonded block in seconds, where a Verilator model of
 it took 27 CPU-minutes to build at the layout size. Its runs are listed in
-`dv/bond/tests.mk`, seventeen of them: thirteen on the layout build, three on
+`dv/bond/tests.mk`, eighteen of them: fourteen on the layout build, three on
 the options-off build at the layout size and one at full size. The shell's units
 have unit tests of their own (`dv/bond_shell`, `dv/bond_lane`, `dv/bond_top`),
 which run in Verilator with coverage and in the simulator, so the shell's lines
@@ -341,8 +341,7 @@ Known issues, none of which corrupts data or hangs the block (details in
   options-off bonded builds take about 18 GB in it, and slang and the design
   rules read them instead.
 - While the other lane has no slot in the shell, a lane takes up to 67 slots
-  before its tready falls, and after a lockstep fault lane 1's window may lose
-  read data until reset.
+  before its tready falls.
 - The mutant table holds its two waived rows, and two more lines of the shell
   registers would give equivalent faults, so a later draw must leave them out.
 - CI takes 106.8 minutes on two cores, over the aim of 90 and under the limit
@@ -350,8 +349,10 @@ Known issues, none of which corrupts data or hangs the block (details in
   simulator (1,026 s on two cores alone), the Verilator lint of its layout
   build, its unit tests and twelve mutants.
 - The status merge counts the pairs whose error frame leaves before a lagging
-  lane has framed them, but no test holds a lane back behind two such error
-  frames, so a count above one has not been reached.
+  lane has framed them. In the block a lane owes at most one pair, because the
+  instances start a pair only after the previous pair's last slot, so counts
+  of two and three are reached by the lane test alone, whose instance model
+  lets error frames run ahead.
 
 Not run:
 
