@@ -84,6 +84,11 @@ SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 # design rules read all three.
 VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(PRIM_BUILDS)
 
+# A lint builds no model, so Verilator's optimizations are off, which takes 40% off a build's lint.
+# Gate optimization stays on because without it the lint needs more memory. Optimizations only
+# remove logic before the scheduler looks for loops, so with them off the lint can only warn more.
+VERILATOR_LINT_OPT := -O0 -fgate
+
 lint: lint-format $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 .PHONY: $(addprefix lint-verilator-,$(ALL_BUILDS)) $(addprefix lint-slang-,$(ALL_BUILDS))
@@ -91,7 +96,8 @@ lint: lint-format $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addpre
 # at once
 HEAVY := dv/heavy.sh
 $(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
-	$(if $(filter $*,$(SHIPPED_BUILDS) $(BOND_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
+	$(if $(filter $*,$(SHIPPED_BUILDS) $(BOND_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet $(VERILATOR_LINT_OPT) \
+	  --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
 	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 $(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
@@ -178,11 +184,11 @@ CI_TARGETS := lint elab test
 KNOWN_ISSUES := dv/known_issues.txt
 TEST_DIR := $(BUILD)/test
 test_status = $(TEST_DIR)/$(1).status
-# Tests with the longest builds start first
-TEST_FIRST := tb_% stage
-test_order = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
-# Runs in parallel when make was called without -j
-PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+# Tests with the longest builds and runs start first: the single instance's top-level tests, whose
+# models take longest to build, then the stage test, then the bonded block's long simulator runs
+TEST_FIRST = $(filter-out tb_bond_%,$(filter tb_%,$(TESTS))) $(filter stage,$(TESTS)) \
+  $(filter tb_bond_%,$(TESTS))
+test_order = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TESTS))
 
 .PHONY: FORCE
 FORCE:

@@ -18,7 +18,8 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+# Bitwuzla proves the induction step in a third of the time that Yices takes
+smtbmc bitwuzla
 
 [script]
 window_skip_0: read_slang -D HV_LAYOUT -G FIRST_PART=0 -G PART_COUNT=2 --top hv_window_mem_formal hv_pkg.sv hv_stage_pkg.sv hv_prim_pkg.sv hv_ram_1r1w_free.sv hv_window_taps.sv hv_window_mem.sv hv_window_mem_formal.sv

@@ -46,13 +46,15 @@ TB_SIM_ARGS_reset := +frames=1
 # does both under -j. The verilation of the full build takes as much memory as a lint, so it waits
 # for one of the lint's memory slots. The design's lint waivers hold here too.
 TB_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
-  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 -CFLAGS -O1 $(call hier_main,tb_top)
+  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 $(call hier_main,tb_top)
 # Only the layout-size models count coverage. It doubles the full-size build, and the full-size runs
 # hit the same lines and branches as the layout-size runs. They count lines and branches
 # only, because the testbench counts the test plan's cover points itself, and the cover statements
 # of the formal checkers are reached by the proofs' cover runs rather than in simulation.
 TB_COVERAGE_BUILDS := layout options_off
 tb_coverage = $(if $(filter $(1),$(TB_COVERAGE_BUILDS)),--coverage-line)
+# Code that runs once is compiled without optimization: at -O1 the function that registers the
+# stage's coverage points alone took the C++ compiler 18 minutes
 TB_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 TB_PROFILE_DIR := dv/tests/cases/profiles
 
