@@ -963,10 +963,26 @@ class tb_bond_reg_tests extends tb_bond_tests;
   endtask
 
   // Each compared group differs alone: one of lane 1's outputs is the inverse of lane 0's for one
-  // cycle, with a reset between groups
+  // cycle, with a reset between groups. The pair in flight needs one enabled profile, so before
+  // each group we write the CFG word of every profile and that profile's words, which is all that
+  // a commit reads, rather than a whole bank.
   task test_lockstep_groups();
+    int entries[PROFILES];
+    int bank;
+    logic [APB_DATA_W-1:0] value;
     for (int group = 0; group < GROUPS; group++) begin
-      env.setup_tables(PROFILES - 1);
+      env.choose_entries(1, entries);
+      bank = 1 - env.shared.active_bank;
+      env.wait_inactive_free();
+      for (int p = 0; p < PROFILES; p++) begin
+        for (int w = 0; w < (entries[p] < 0 ? 1 : PROFILE_WORDS - 1); w++) begin
+          value = entries[p] < 0 ? '0 : tb_image_word(entries[p], w);
+          env.write_register(env.table_address(bank, p, w), value);
+          tb_table_write(bank, p, w, value, 'hf);
+        end
+        env.written_image[bank][p] = entries[p];
+      end
+      env.commit();
       env.submit_pair(clean_pair());
       env.cycles(random.between(0, 400));
       begin_fault();
