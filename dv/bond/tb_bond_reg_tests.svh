@@ -769,13 +769,12 @@ class tb_bond_reg_tests extends tb_bond_tests;
     if (has_ecc) lane_fatal();
   endtask
 
-  task lane_uncorrectable(int lane);
+  // A pair whose frame is uncorrectable on the lane named and noiseless on the other
+  function tb_bond_pair uncorrectable_pair(int lane);
     tb_bond_pair pair;
     int length;
     int shorten;
     int profile;
-    logic [APB_DATA_W-1:0] raised = 32'h1 << IRQ_DEC_UNCORRECTABLE;
-    logic [APB_DATA_W-1:0] lane_status[LANES];
     for (int tries = 0; tries < 20; tries++) begin
       profile = enabled_profile();
       env.frame_size(profile, SIZE_BEATS, length, shorten);
@@ -788,12 +787,18 @@ class tb_bond_reg_tests extends tb_bond_tests;
           lane == 1 ? CHANNEL_AWGN : CHANNEL_NOISELESS,
           0.5
       );
-      if (pair.dec[lane].uncorrectable()) break;
+      if (pair.dec[lane].uncorrectable()) return pair;
     end
-    if (!pair.dec[lane].uncorrectable()) begin
-      env.shared.error($sformatf("testbench: no uncorrectable frame for lane %0d", lane));
-      return;
-    end
+    env.shared.error($sformatf("testbench: no uncorrectable frame for lane %0d", lane));
+    return null;
+  endfunction
+
+  task lane_uncorrectable(int lane);
+    tb_bond_pair pair;
+    logic [APB_DATA_W-1:0] raised = 32'h1 << IRQ_DEC_UNCORRECTABLE;
+    logic [APB_DATA_W-1:0] lane_status[LANES];
+    pair = uncorrectable_pair(lane);
+    if (pair == null) return;
     env.submit_pair(pair);
     env.submit_pair(clean_pair());
     env.drain();
@@ -1106,6 +1111,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     int rounds = frames == 0 ? 3 : frames;
     int length;
     tb_bond_apb_request shell_read;
+    tb_bond_pair pair;
     env.setup_tables(PROFILES - 1);
     for (int round = 0; round < rounds; round++) begin
       random_stalls(30, 8);
@@ -1116,7 +1122,10 @@ class tb_bond_reg_tests extends tb_bond_tests;
       join_none
       env.cycles(random.below(100));
       env.skew_lanes(random.below(LANES), random.between(0, 2 * DESKEW_SLACK));
-      env.cycles(random.between(1000, 4000));
+
+      // The first pairs leave about L_bond plus a frame after the start, so from 1,000 cycles on
+      // a reset finds pairs in flight in both directions and output beats leaving
+      env.cycles(random.between(1000, 1600));
       traffic_stop = 1'b1;
 
       length = random.between(1, longest);
@@ -1158,6 +1167,13 @@ class tb_bond_reg_tests extends tb_bond_tests;
         env.submit_pair(good_pair(-1, env.random_size()));
         env.submit_enc_pair(env.random_enc_pair(env.random_size()));
       end
+
+      // An uncorrectable frame on each lane alone, which the traffic meets only by chance
+      if (round == rounds - 1)
+        for (int lane = 0; lane < LANES; lane++) begin
+          pair = uncorrectable_pair(lane);
+          if (pair != null) env.submit_pair(pair);
+        end
       env.cycles(random.below(50));
       env.skew_lanes(random.below(LANES), random.between(0, DESKEW_SLACK));
       env.drain();
