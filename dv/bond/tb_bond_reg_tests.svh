@@ -20,7 +20,9 @@ class tb_bond_reg_tests extends tb_bond_tests;
   localparam longint unsigned ARM_LIMIT = 100_000;
   localparam longint unsigned FATAL_LIMIT = 100_000;
   localparam int unsigned FAULT_SETTLE = 16;
-  localparam int unsigned STALL_FRAME = 600;
+  // The stall starts at slot STALL_STEADY and its watch ends before the mapper has produced
+  // STALL_STEADY + ENC_OUT_SLACK + 80 slots, inside the first of the two frames
+  localparam int unsigned STALL_FRAME = 400;
   localparam int unsigned STALL_STEADY = 200;
   localparam int unsigned STALL_REACH = 8;
 
