@@ -20,7 +20,9 @@ class tb_bond_reg_tests extends tb_bond_tests;
   localparam longint unsigned ARM_LIMIT = 100_000;
   localparam longint unsigned FATAL_LIMIT = 100_000;
   localparam int unsigned FAULT_SETTLE = 16;
-  localparam int unsigned STALL_FRAME = 600;
+  // The stall starts at slot STALL_STEADY and its watch ends before the mapper has produced
+  // STALL_STEADY + ENC_OUT_SLACK + 80 slots, inside the first of the two frames
+  localparam int unsigned STALL_FRAME = 400;
   localparam int unsigned STALL_STEADY = 200;
   localparam int unsigned STALL_REACH = 8;
 
@@ -770,13 +772,12 @@ class tb_bond_reg_tests extends tb_bond_tests;
     if (has_ecc) lane_fatal();
   endtask
 
-  task lane_uncorrectable(int lane);
+  // A pair whose frame is uncorrectable on the lane named and noiseless on the other
+  function tb_bond_pair uncorrectable_pair(int lane);
     tb_bond_pair pair;
     int length;
     int shorten;
     int profile;
-    logic [APB_DATA_W-1:0] raised = 32'h1 << IRQ_DEC_UNCORRECTABLE;
-    logic [APB_DATA_W-1:0] lane_status[LANES];
     for (int tries = 0; tries < 20; tries++) begin
       profile = enabled_profile();
       env.frame_size(profile, SIZE_BEATS, length, shorten);
@@ -789,12 +790,18 @@ class tb_bond_reg_tests extends tb_bond_tests;
           lane == 1 ? CHANNEL_AWGN : CHANNEL_NOISELESS,
           0.5
       );
-      if (pair.dec[lane].uncorrectable()) break;
+      if (pair.dec[lane].uncorrectable()) return pair;
     end
-    if (!pair.dec[lane].uncorrectable()) begin
-      env.shared.error($sformatf("testbench: no uncorrectable frame for lane %0d", lane));
-      return;
-    end
+    env.shared.error($sformatf("testbench: no uncorrectable frame for lane %0d", lane));
+    return null;
+  endfunction
+
+  task lane_uncorrectable(int lane);
+    tb_bond_pair pair;
+    logic [APB_DATA_W-1:0] raised = 32'h1 << IRQ_DEC_UNCORRECTABLE;
+    logic [APB_DATA_W-1:0] lane_status[LANES];
+    pair = uncorrectable_pair(lane);
+    if (pair == null) return;
     env.submit_pair(pair);
     env.submit_pair(clean_pair());
     env.drain();
@@ -965,10 +972,26 @@ class tb_bond_reg_tests extends tb_bond_tests;
   endtask
 
   // Each compared group differs alone: one of lane 1's outputs is the inverse of lane 0's for one
-  // cycle, with a reset between groups
+  // cycle, with a reset between groups. The pair in flight needs one enabled profile, so before
+  // each group we write the CFG word of every profile and that profile's words, which is all that
+  // a commit reads, rather than a whole bank.
   task test_lockstep_groups();
+    int entries[PROFILES];
+    int bank;
+    logic [APB_DATA_W-1:0] value;
     for (int group = 0; group < GROUPS; group++) begin
-      env.setup_tables(PROFILES - 1);
+      env.choose_entries(1, entries);
+      bank = 1 - env.shared.active_bank;
+      env.wait_inactive_free();
+      for (int p = 0; p < PROFILES; p++) begin
+        for (int w = 0; w < (entries[p] < 0 ? 1 : PROFILE_WORDS - 1); w++) begin
+          value = entries[p] < 0 ? '0 : tb_image_word(entries[p], w);
+          env.write_register(env.table_address(bank, p, w), value);
+          tb_table_write(bank, p, w, value, 'hf);
+        end
+        env.written_image[bank][p] = entries[p];
+      end
+      env.commit();
       env.submit_pair(clean_pair());
       env.cycles(random.between(0, 400));
       begin_fault();
@@ -1206,6 +1229,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     int rounds = frames == 0 ? 3 : frames;
     int length;
     tb_bond_apb_request shell_read;
+    tb_bond_pair pair;
     env.setup_tables(PROFILES - 1);
     for (int round = 0; round < rounds; round++) begin
       random_stalls(30, 8);
@@ -1216,7 +1240,10 @@ class tb_bond_reg_tests extends tb_bond_tests;
       join_none
       env.cycles(random.below(100));
       env.skew_lanes(random.below(LANES), random.between(0, 2 * DESKEW_SLACK));
-      env.cycles(random.between(1000, 4000));
+
+      // The first pairs leave about L_bond plus a frame after the start, so from 1,000 cycles on
+      // a reset finds pairs in flight in both directions and output beats leaving
+      env.cycles(random.between(1000, 1600));
       traffic_stop = 1'b1;
 
       length = random.between(1, longest);
@@ -1258,6 +1285,13 @@ class tb_bond_reg_tests extends tb_bond_tests;
         env.submit_pair(good_pair(-1, env.random_size()));
         env.submit_enc_pair(env.random_enc_pair(env.random_size()));
       end
+
+      // An uncorrectable frame on each lane alone, which the traffic meets only by chance
+      if (round == rounds - 1)
+        for (int lane = 0; lane < LANES; lane++) begin
+          pair = uncorrectable_pair(lane);
+          if (pair != null) env.submit_pair(pair);
+        end
       env.cycles(random.below(50));
       env.skew_lanes(random.below(LANES), random.between(0, DESKEW_SLACK));
       env.drain();
