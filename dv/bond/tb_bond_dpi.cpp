@@ -15,6 +15,8 @@ struct BondLane {
 };
 std::map<int, BondLane> bond_lanes;
 
+svBit lane_advance[hv::bond::kLanes];
+
 // The single instance's own handling of the raw packet gives the same decoding and flags as the
 // framer followed by an instance that sees no framing error
 bool same_prediction(const DecoderJob &job, const hv::bond::LaneResult &result, int flags) {
@@ -94,5 +96,19 @@ void tb_bond_pair_user(int lane0_id, int lane1_id, svBitVecVal *user) {
 }
 
 int tb_bond_pair_latency() { return hv::bond::pair_latency(build); }
+
+// Decoder advance of each lane, from the taps bound into the instances of a Verilator model
+int tb_bond_advance_lane(const char *scope) {
+  const std::string name = scope;
+  for (int lane = 0; lane < hv::bond::kLanes; lane++) {
+    const std::string instance = "tb_bond_top.dut.u_lane" + std::to_string(lane) + ".";
+    if (name.compare(0, instance.size(), instance) == 0) return lane;
+  }
+  return -1;
+}
+
+void tb_bond_advance_put(int lane, svBit value) { lane_advance[lane] = value; }
+
+svBit tb_bond_advance_get(int lane) { return lane_advance[lane]; }
 
 }  // extern "C"

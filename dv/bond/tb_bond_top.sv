@@ -82,6 +82,12 @@ module tb_bond_top
       .enc_out1_tuser(lane1.enc_out_tuser)
   );
 
+`ifdef VERILATOR
+  // Each instance's model sees a clock edge while the models settle at time 0, before the
+  // environment drives rst_n, so reset is held from the start to keep its checkers quiet there
+  initial lane0.rst_n = 1'b0;
+`endif
+
   // Lane views of the shared ports
   assign lane1.rst_n = lane0.rst_n;
   assign lane1.dec_desc_tready = lane0.dec_desc_tready;
@@ -108,7 +114,15 @@ module tb_bond_top
   assign bond.lane_llr_tready = {dut.u_lane1.llr_tready, dut.u_lane0.llr_tready};
   assign bond.lane_llr_tlast = {dut.u_lane1.llr_tlast, dut.u_lane0.llr_tlast};
   assign bond.lane_irq = {dut.u_lane1.irq, dut.u_lane0.irq};
+`ifdef VERILATOR
+  // The instances are hierarchical blocks in Verilator, so a tap bound into each hands over its
+  // advance. The advance is a register, so the copy taken at the falling edge is the value that
+  // the next rising edge samples.
+  import "DPI-C" function bit tb_bond_advance_get(input int lane);
+  always @(negedge clk) bond.lane_advance <= {tb_bond_advance_get(1), tb_bond_advance_get(0)};
+`else
   assign bond.lane_advance = {dut.u_lane1.advance, dut.u_lane0.advance};
+`endif
 
   always @(bond.force_lane1_dec_out_tready)
     if (bond.force_lane1_dec_out_tready) force dut.u_lane1.dec_out_tready = 1'b0;
