@@ -1,7 +1,6 @@
-# Bonded block's testbench. Every run compiles and runs in the simulator, which reads the bonded
-# block in seconds, where a Verilator model of it took 27 CPU-minutes to build at the layout size.
-# The shell's lines and branches are counted by its unit tests. This file is read before
-# dv/tb/tests.mk, so what it takes from there is expanded late.
+# Bonded block's testbench. The layout-size runs share one Verilator model, and the full-size and
+# options-off runs compile and run in the simulator. This file is read before dv/tb/tests.mk, so
+# what it takes from there is expanded late.
 
 TB_BOND_DIR := $(BUILD)/tb_bond
 TB_BOND_TIMEOUT := 900
@@ -40,9 +39,44 @@ $(TB_BOND_DIR)/profiles-$(1).txt: dv/tests/cases/profiles/manifest.tsv $(wildcar
 	@test -s $$@ || { echo "no $(tb_bond.$(1).profiles) profile in $$<"; rm -f $$@; exit 1; }
 endef
 
-# $(call tb_bond_test,BUILD,TEST,SEED). A run of the bonded block takes up to 2.5 GB in the
+# Each instance is verilated once as a hierarchical block with its stages as blocks inside it, and
+# a tap bound into each hands the decoder advance to the testbench, which sees nothing inside a
+# block but its ports. Without --output-split-cfuncs the coverage set-up of a stage is one function
+# of 17,000 statements, which alone takes the compiler over 15 CPU-minutes.
+TB_BOND_VERILATOR_BUILDS := bond_layout
+TB_BOND_VERILATOR_FLAGS = --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
+  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 --output-split-cfuncs 2000 --coverage-line \
+  -CFLAGS -O1 $(call hier_main,tb_bond_top)
+TB_BOND_VERILATOR_SV := dv/bond/tb_bond_advance_tap.sv
+
+# $(call tb_bond_model,BUILD), built in steps as in dv/tb/tests.mk
+define tb_bond_model
+$(TB_BOND_DIR)/$(1)/Vtb_bond_top: $(TEST_DEPENDS) dv/bond/tests.mk
+	@mkdir -p $(TB_BOND_DIR)/$(1)
+	@echo "verilating tb_bond_top of the $(1) build"
+	@start=$$$$(date +%s); { $(VERILATOR) $(TB_BOND_VERILATOR_FLAGS) -j $(JOBS) --Mdir $(TB_BOND_DIR)/$(1) \
+	    --top-module tb_bond_top dv/bond/tb_bond_top.vlt $(call tb_bond_sources,$(1)) \
+	    $(TB_BOND_VERILATOR_SV) $(TB_BOND_DPI) && \
+	  $$(MAKE) --no-print-directory -C $(TB_BOND_DIR)/$(1) -f Vtb_bond_top_hier.mk hier_verilation && \
+	  $$(MAKE) --no-print-directory -C $(TB_BOND_DIR)/$(1) -f Vtb_bond_top_hier.mk hier_build $$(TB_OPT); } \
+	  > $(TB_BOND_DIR)/$(1)-build.log 2>&1 || { tail -n 40 $(TB_BOND_DIR)/$(1)-build.log; exit 1; }; \
+	  echo "built   tb_bond_top of the $(1) build ($$$$(($$$$(date +%s) - start)) s)"
+endef
+
+# $(call tb_bond_verilator_test,BUILD,TEST,SEED)
+define tb_bond_verilator_test
+TESTS += $(tb_bond.$(1).prefix)$(2)
+.PHONY: test-$(tb_bond.$(1).prefix)$(2)
+$(call test_status,$(tb_bond.$(1).prefix)$(2)): $(TB_BOND_DIR)/$(1)/Vtb_bond_top $(TB_BOND_DIR)/profiles-$(1).txt
+$(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/$(1)/Vtb_bond_top \
+  $(TB_BOND_DIR)/profiles-$(1).txt,timeout $(TB_BOND_TIMEOUT) $(call \
+  verilator_run,$(TB_BOND_DIR)/$(1),tb_bond_top,$(3),$(call coverage_file,$(tb_bond.$(1).prefix)$(2),$(3))) \
+  +test=$(2) +seed=$(3) +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
+endef
+
+# $(call tb_bond_sim_test,BUILD,TEST,SEED). A run of the bonded block takes up to 2.5 GB in the
 # simulator, so it waits for one of the lint's memory slots like a lint or a verilation.
-define tb_bond_test
+define tb_bond_sim_test
 TESTS += $(tb_bond.$(1).prefix)$(2)
 TB_NO_COVERAGE += $(tb_bond.$(1).prefix)$(2)
 .PHONY: test-$(tb_bond.$(1).prefix)$(2)
@@ -52,6 +86,10 @@ $(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/profiles-$(1).txt
   +test=$(2) +seed=$(3) +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
 endef
 
+# $(call tb_bond_test,BUILD,TEST,SEED)
+tb_bond_test = $(call tb_bond_$(if $(filter $(1),$(TB_BOND_VERILATOR_BUILDS)),verilator,sim)_test,$(1),$(2),$(3))
+
+$(foreach build,$(TB_BOND_VERILATOR_BUILDS),$(eval $(call tb_bond_model,$(build))))
 $(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_profiles,$(build))) \
   $(foreach run,$(TB_BOND_RUNS_$(build)), \
     $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
