@@ -135,14 +135,15 @@ top-level runs are listed as `test:seed` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
 and of every conditional operator as branches.
 
-The bonded block's testbench (`dv/bond/README.rst`) runs every test in the
-simulator, which reads the bonded block in seconds, where a Verilator model of
-it took 27 CPU-minutes to build at the layout size. Its runs are listed in
-`dv/bond/tests.mk`, seventeen of them: thirteen on the layout build, three on
-the options-off build at the layout size and one at full size. The shell's units
-have unit tests of their own (`dv/bond_shell`, `dv/bond_lane`, `dv/bond_top`),
-which run in Verilator with coverage and in the simulator, so the shell's lines
-and branches are counted there.
+The bonded block's testbench (`dv/bond/README.rst`) has seventeen runs, listed
+in `dv/bond/tests.mk`: thirteen on the layout build, three on the options-off
+build at the layout size and one at full size. The thirteen layout runs share a
+Verilator model in which each `hv_fec_top` is a hierarchical block holding its
+stages as blocks, and they count line and branch coverage. The four others run
+in the simulator, where a model of their own would cost more than the runs. The
+shell's units also have unit tests of their own (`dv/bond_shell`,
+`dv/bond_lane`, `dv/bond_top`), which run in Verilator with coverage and in the
+simulator.
 
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
@@ -332,8 +333,10 @@ Known issues, none of which corrupts data or hangs the block (details in
   registers by 240 to 270 ps while the inputs may change 50 ps after the clock,
   and hold repair stopped at its buffer limit twice. The other two shell
   layouts pass.
-- The bonded block's top-level runs use the simulator only and count no line
-  coverage. The shell's lines and branches come from its unit tests.
+- The full-size and options-off runs of the bonded block use the simulator and
+  count no line coverage. The layout runs use a Verilator model, which starts
+  from random values, so only the four simulator runs see X at the bonded
+  block's ports.
 - The Verilator lint runs on the layout bonded build only. The full-size and
   options-off bonded builds take about 18 GB in it, and slang and the design
   rules read them instead.
@@ -363,6 +366,7 @@ Not run:
   its build. A full-size coverage build run by hand hit the same points as the
   layout and options-off builds.
 - A gate-level run of the bonded block, and a start from X of its synthesized
-  netlist. The bonded runs start from X at the RTL in the simulator.
+  netlist. The full-size and options-off bonded runs start from X at the RTL in
+  the simulator.
 - The Verilator lint of the full-size and options-off bonded builds (see the
   known issues).
