@@ -74,8 +74,9 @@ $(call test_run,$(tb_bond.$(1).prefix)$(2),$(3),$(TB_BOND_DIR)/$(1)/Vtb_bond_top
   +test=$(2) +seed=$(3) +profiles=$(TB_BOND_DIR)/profiles-$(1).txt $(TB_BOND_ARGS_$(2)))
 endef
 
-# $(call tb_bond_sim_test,BUILD,TEST,SEED). A run of the bonded block takes up to 2.5 GB in the
-# simulator, so it waits for one of the lint's memory slots like a lint or a verilation.
+# $(call tb_bond_sim_test,BUILD,TEST,SEED). A run of the bonded block takes up to 2 GB in the
+# simulator at the layout size and 5.4 GB at full size, so it waits for one of the lint's memory
+# slots like a lint or a verilation.
 define tb_bond_sim_test
 TESTS += $(tb_bond.$(1).prefix)$(2)
 TB_NO_COVERAGE += $(tb_bond.$(1).prefix)$(2)
