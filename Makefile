@@ -126,9 +126,12 @@ VERILATOR_COVERAGE := --coverage-line --coverage-user
 VERILATOR_FLAGS := --assert --timing -O1 --x-assign unique --x-initial unique $(VERILATOR_COVERAGE)
 
 # $(call verilator_binary,SOURCES,TOP,DIRECTORY): assertions on, registers and memories start random.
-# The C++ build runs under this make, so that it shares the job slots.
+# The C++ build runs under this make, so that it shares the job slots. A unit test's runs take
+# seconds while its build takes minutes, so its C++ is compiled without optimization, which halves
+# the build.
+UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0
 verilator_binary = $(VERILATOR) --cc --exe --main $(VERILATOR_FLAGS) -j $(JOBS) --Mdir $(3) \
-  --top-module $(2) $(1) && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk
+  --top-module $(2) $(1) && $(MAKE) --no-print-directory -C $(3) -f V$(2).mk $(UNIT_OPT)
 # $(call hier_main,TOP): Verilator options for the main of a model with hierarchical blocks, which
 # writes the coverage before the final processes delete the blocks' models
 hier_main = dv/coverage/hier_main.cpp -CFLAGS -DHV_MODEL=V$(1)

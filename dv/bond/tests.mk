@@ -41,12 +41,11 @@ endef
 
 # Each instance is verilated once as a hierarchical block with its stages as blocks inside it, and
 # a tap bound into each hands the decoder advance to the testbench, which sees nothing inside a
-# block but its ports. Without --output-split-cfuncs the coverage set-up of a stage is one function
-# of 17,000 statements, which alone takes the compiler over 15 CPU-minutes.
+# block but its ports. The one-time code is compiled without optimization (TB_OPT), as in the
+# single instance's models.
 TB_BOND_VERILATOR_BUILDS := bond_layout
 TB_BOND_VERILATOR_FLAGS = --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
-  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 --output-split-cfuncs 2000 --coverage-line \
-  -CFLAGS -O1 $(call hier_main,tb_bond_top)
+  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 --coverage-line $(call hier_main,tb_bond_top)
 TB_BOND_VERILATOR_SV := dv/bond/tb_bond_advance_tap.sv
 
 # $(call tb_bond_model,BUILD), built in steps as in dv/tb/tests.mk
