@@ -147,14 +147,25 @@ simulator.
 
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
-run at once (`HEAVY_SLOTS`). A bonded build flattens both instances, 24 stages,
-and costs twice as much: `make lint-verilator-bond_layout` took 544 s with a
-peak of 7.8 GB on eight shared cores, against 312 s and 3.9 GB for
-`make lint-verilator-layout`, and `make lint-verilator-bond` had reached 17.0 GB
-after five minutes when it was stopped for want of memory. `make lint`
-therefore runs Verilator on the layout bonded build only, and slang and the
-design rules on all three bonded builds. `JOBS` sets the number of parallel jobs and
-defaults to the number of cores.
+run at once (`HEAVY_SLOTS`). A lint builds no model, so it runs with
+Verilator's optimizations off except gate optimization, which keeps its memory
+near that of an optimized run. On the layout build that took the lint from
+302 to 182 CPU-seconds, for 4.5 GB against 4.2 GB, and it reported nothing in
+either form. A bonded build flattens both instances, 24 stages, and costs
+twice as much: `make lint-verilator-bond_layout` took 544 s with a peak of
+7.8 GB on eight shared cores with optimizations on, and
+`make lint-verilator-bond` had reached 17.0 GB after five minutes when it was
+stopped for want of memory. `make lint` therefore runs Verilator on the layout
+bonded build only, and slang and the design rules on all three bonded builds.
+
+The top-level models compile their one-time code (construction, random
+initial values, the registration of coverage points) without optimization and
+the code that runs every cycle at `-O1`. At `-O1` the function that registers
+a stage's coverage points alone took the C++ compiler 18 minutes. The unit
+models, whose runs take seconds, are compiled without optimization. `make
+test` starts the single instance's top-level tests first, then the stage test
+and the bonded runs, so that a two-core machine does not end on one long chain.
+`JOBS` sets the number of parallel jobs and defaults to the number of cores.
 
 ## Results
 
