@@ -483,7 +483,7 @@ module hv_regs
     );
   end else begin : g_no_ecc
     logic unused_ecc;
-    assign unused_ecc = ^{ecc.events, ecc.inject_applied, ecc_inject_write, ecc_clear_capture};
+    assign unused_ecc = ^{ecc.events, ecc.inject_applied, ecc_inject_write, ecc_clear_capture, access.strobe};
     assign ecc.inject_arm = 1'b0;
     assign ecc.inject = '0;
     assign ecc_inject_refused = 1'b0;
