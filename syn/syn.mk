@@ -326,8 +326,8 @@ gate-test-netlist gate-xstart-netlist: gate-%-netlist: $(GATE_PROFILES) $(GATE_N
 GATE_BOND_TOP_NETLIST := $(GATE_BUILD)/$(BOND_SYN_TOP).v
 GATE_BOND_TB = +incdir+dv/tb +incdir+dv/bond $(TB_BOND_SV) $(TB_BOND_DPI)
 GATE_BOND_RTL = $(call tb_bond_sources,bond_layout) $(TB_BOND_DPI)
-GATE_BOND_NETLIST = +define+HV_LAYOUT $(MACRO_MODELS) -f $(layout.files) -f $(TOP_CHECK_LIST) \
-  rtl/hv_bond_pkg.sv $(GATE_CELLS) $(GATE_BOND_TOP_NETLIST) $(GATE_BOND_TB)
+GATE_BOND_NETLIST = +define+HV_LAYOUT +define+HV_NETLIST $(MACRO_MODELS) -f $(layout.files) \
+  -f $(TOP_CHECK_LIST) rtl/hv_bond_pkg.sv $(GATE_CELLS) $(GATE_BOND_TOP_NETLIST) $(GATE_BOND_TB)
 
 $(GATE_BOND_TOP_NETLIST): $(SYN_BUILD)/bond_layout/$(BOND_SYN_TOP)/$(BOND_SYN_TOP).v
 	@mkdir -p $(@D)

@@ -123,9 +123,14 @@ module tb_bond_top
 `else
   assign bond.lane_advance = {dut.u_lane1.advance, dut.u_lane0.advance};
 `endif
+`ifdef HV_NETLIST
+  // The shell's netlist keeps no name of the status merge's counts
+  assign bond.owed_pairs = '0;
+`else
   assign bond.owed_pairs = {
     dut.u_status.g_lane[1].owed_count_q, dut.u_status.g_lane[0].owed_count_q
   };
+`endif
 
   always @(bond.force_lane1_dec_out_tready)
     if (bond.force_lane1_dec_out_tready) force dut.u_lane1.dec_out_tready = 1'b0;
