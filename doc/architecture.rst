@@ -599,9 +599,9 @@ port to an output port is the APB bridge's decode of ``paddr`` and ``pwrite``
 into ``prdata`` and ``pslverr``, which is stable for the whole transfer.
 
 At full size ``make synth-bond`` synthesizes the shell with both instances as
-black boxes to 27,401 cells and 12,381 um2, of which each LLR lane takes 4,927
+black boxes to 27,665 cells and 12,415 um2, of which each LLR lane takes 4,927
 um2 with 12 ``fakeregfile_128x64`` macros (``make synth-bond_lane``). That is
-about 1% of the two instances. The least slack, +179 ps, is on lane 1's
+about 1% of the two instances. The least slack, +198 ps, is on lane 1's
 ``llr_tready`` through the join and the framer into the deskew FIFO's count,
 and starts at the time that synthesis assumes for a black-box output, later
 than the instance's own register.
