@@ -211,9 +211,9 @@ slow corner and 3.125 ns.
 | bonded block: top-level random test on the synthesized shell netlist of the layout build, instances as RTL, random pairs with a framing error on one lane and one coded lane stalling alone | passes in 5,505 cycles, every pair exact on both lanes as the model predicts (8 decoded, 2 error and 10 encoder pairs), with a framing error on lane 0 alone and one on lane 1 alone and `enc_out0` stalled alone for 64 cycles | `make gate-bond-test-netlist` |
 | bonded block: start from X in the simulator, shell netlist with the instances as RTL, control outputs after reset | every control output known from the first cycle after reset, every tready, tvalid and tlast output with `pready`, `pslverr` and `irq`, then the registers of both lanes and the shell and four pairs as predicted | `make gate-bond-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.58% of lines (1,180 of 1,185) and 99.59% of branches (731 of 734) from the unit tests, the shell's unit tests and the top-level runs of the layout and options-off builds, 10 exclusions; 192 of 192 cover points hit, 151 of the single instance in its top-level runs and the stage test and 41 of the bonded block in its runs | `make coverage` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME, with the bonded block (aim: 90 minutes, limit 120 minutes) | 6,405 s (106.8 minutes), over the aim: lint 1,863 s, elab 39 s, test 6,076 s (84 tests), formal 692 s (43 proofs), mutants 1,405 s (80 rows) and coverage 1 s, side by side. Every piece passed but coverage, which failed on two exclusions of the removed SECDED table functions and on the last-slot injection point; with both mended it passed on the same run's data | `taskset -c 0,1 bash .ci/run` |
-| the seventeen bonded runs alone on two cores (no target) | 1,026 s, all passed | `taskset -c 2,3 make -j2 JOBS=2 test-tb_bond_...` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 196 of 196 cover points hit | `make coverage` |
+| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 2,562 s (42.7 minutes) and 18,760 CPU-seconds: lint 915 s, elab 42 s, test 2,533 s (85 tests), formal 878 s (43 proofs, 922 CPU-seconds), mutants 1,049 s (80 rows) and coverage 3 s, side by side. Every piece passed but lint, whose Verilator lint of the options-off build reported two unused strobe bits of the register file, mended since and linted again alone | `bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | not measured to the end on this RTL: a run stopped after 67 minutes had finished lint (1,477 s, 1,705 CPU-seconds) and elab, but only about a third of the test and mutant work, and its simulator run `tb_sim_reset` had run out of its 900 s, see the known issues. The earlier RTL took 6,405 s | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
@@ -296,6 +296,21 @@ now share through `hv_reg_access_if` and `hv_irq_if`, with no change of
 function. The synthesized register file and shell before and after were proved
 equal register by register.
 
+Work toward the bonded block's sign-off followed. The lane wrapper's layout
+meets hold at both corners with a second hold repair behind its clock tree.
+After a lockstep fault the bridge ends a broadcast or lane 1 window transfer
+that lane 1 has not answered with PSLVERR and keeps an early answer of lane 1
+for its own transfer (`doc/bond.rst`). Both register files share one APB
+completer and one interrupt unit, proved equal to their earlier netlists
+register by register. `make gate` runs a bonded test and a start from X on the
+shell's synthesized netlist. The lane test holds a lane behind three error
+frames and the bonded invalid run behind two, and the top-level ECC test places
+an injection on a frame's last check record. The bonded layout runs moved to a
+Verilator model with line and branch coverage, and the lints, model builds and
+window proofs were made cheaper. Release 2.0 is not named yet, because the
+Verilator lints of the full-size and options-off bonded builds have not been
+run and CI on two cores is far over its aim.
+
 The results table was filled from the targets it names, run on the RTL with
 stage gating, except the full-size synthesis of `hv_shift_net` and
 `hv_encoder`, the layouts of `hv_llr_ingress`, `hv_encoder` and `hv_cn_array`,
@@ -358,10 +373,11 @@ Known issues, none of which corrupts data or hangs the block (details in
   before its tready falls.
 - The mutant table holds its two waived rows, and two more lines of the shell
   registers would give equivalent faults, so a later draw must leave them out.
-- CI takes 106.8 minutes on two cores, over the aim of 90 and under the limit
-  of 120. The bonded block added about 30 minutes: its seventeen runs in the
-  simulator (1,026 s on two cores alone), the Verilator lint of its layout
-  build, its unit tests and twelve mutants.
+- CI on two cores is far over its aim of 75 minutes and may pass the limit of
+  120. The eight-core run used 18,760 CPU-seconds, and a two-core run took
+  about as many CPU-seconds per job, so the suite needs some 150 minutes of
+  two cores. The simulator also fell back to a slower mode in one full-size run
+  on two cores (`tb_sim_reset`), which then ran out of its 900 s.
 - The status merge counts the pairs whose error frame leaves before a lagging
   lane has framed them. In the block a lane owes at most one pair, because the
   instances start a pair only after the previous pair's last slot, so counts
@@ -370,9 +386,8 @@ Known issues, none of which corrupts data or hangs the block (details in
 
 Not run:
 
-- CI on six or eight cores with the bonded block. A six-core run started beside
-  the two-core run lost two lints to the memory limit and was stopped, so only
-  the two-core run was timed (see the results table).
+- A two-core CI run to its end on this RTL (see the results table and the
+  known issues).
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
