@@ -192,6 +192,8 @@ test_status = $(TEST_DIR)/$(1).status
 TEST_FIRST = $(filter-out tb_bond_%,$(filter tb_%,$(TESTS))) $(filter stage,$(TESTS)) \
   $(filter tb_bond_%,$(TESTS))
 test_order = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TESTS))
+# Runs in parallel when make was called without -j
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
 
 .PHONY: FORCE
 FORCE:
