@@ -9,6 +9,17 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
+# Every Verilator model compiles the same run-time library, so its objects go through a compiler
+# cache in the build folder and are compiled once per set of flags. The mutants' copies of the tree
+# share the cache of the make that started them.
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
+
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
