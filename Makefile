@@ -90,9 +90,9 @@ all: lint elab test
 # Lint
 SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 
-# Verilator flattens both decoders of a bonded build, 24 stages, which at full size takes about 18 GB
-# and 20 minutes, so of the bonded builds only the layout build is linted by Verilator. slang and the
-# design rules read all three.
+# Verilator flattens both decoders of a bonded build, 24 stages, which at full size peaks at 17.8 GiB,
+# so of the bonded builds only the layout build is linted by Verilator here. The full-size and
+# options-off bonded lints run alone, outside CI. slang and the design rules read all three.
 VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(PRIM_BUILDS)
 
 # A lint builds no model, so Verilator's optimizations are off, which takes 40% off a build's lint.

@@ -153,10 +153,15 @@ near that of an optimized run. On the layout build that took the lint from
 302 to 182 CPU-seconds, for 4.5 GB against 4.2 GB, and it reported nothing in
 either form. A bonded build flattens both instances, 24 stages, and costs
 twice as much: `make lint-verilator-bond_layout` took 544 s with a peak of
-7.8 GB on eight shared cores with optimizations on, and
-`make lint-verilator-bond` had reached 17.0 GB after five minutes when it was
-stopped for want of memory. `make lint` therefore runs Verilator on the layout
-bonded build only, and slang and the design rules on all three bonded builds.
+7.8 GB on eight shared cores with optimizations on. `make lint` runs Verilator
+on the layout bonded build only, and slang and the design rules on all three
+bonded builds, because the other two bonded lints need the machine to
+themselves. Each was run once alone and passed with no warning:
+
+| lint | CPU | wall | peak memory |
+|---|---|---|---|
+| `make lint-verilator-bond` (full size) | 903 s | 15 min 46 s | 17.8 GiB |
+| `make lint-verilator-bond_options_off` | 725 s | 12 min 24 s | 13.0 GiB |
 
 The top-level models compile their one-time code (construction, random
 initial values, the registration of coverage points) without optimization and
@@ -191,7 +196,7 @@ slow corner and 3.125 ns.
 | bonded block: input utilization at full size, cycles in which a slot pair passes to the instances, back-to-back pairs of 256 slots, random profile per pair, outputs ready, no lane skew (requirement: at least 98%) | 100.00%, 3,072 slot pairs in 3,072 cycles | `make test-tb_bond_throughput` |
 | bonded block: latency from the pair's last slot on the later lane to its tlast beat (specification: L + 2) | 978 cycles on every pair at full size, 594 at the layout size | `make test-tb_bond_throughput`, `make test-tb_bond_layout_latency` |
 | bonded block: shell at full size, instances as black boxes | 27,665 cells, 12,415 um2, slack +198 ps, on lane 1's `llr_tready` through the join and the framer into the deskew FIFO's count; each LLR lane 10,634 cells and 4,927 um2 with 12 register-file macros | `make synth-bond`, `make synth-bond_lane` |
-| bonded block: shell units alone at full size | `hv_bond_apb` 240 cells, +1,252 ps; `hv_bond_regs` 951 cells, +1,836 ps; `hv_bond_fork` 4 cells, +1,716 ps; `hv_bond_enc_out` 1,788 cells, 1,100 um2, +1,368 ps | `make synth-UNIT` |
+| bonded block: shell units alone at full size | `hv_bond_apb` 403 cells with the 34 registers that keep lane 1's early answer, +1,130 ps; `hv_bond_regs` 951 cells, +1,836 ps; `hv_bond_fork` 4 cells, +1,716 ps; `hv_bond_enc_out` 1,788 cells, 1,100 um2, +1,368 ps | `make synth-UNIT` |
 | bonded block: payload at 320 MHz, rate 7/8 (k_slot = 126), no shortening, every cycle used (specification's formula, no target) | 80.13 Gb/s at N = 4,096 and m_s = 26, 79.40 Gb/s at m_s = 63, at most 71.0 Gb/s with 256-slot frames | `doc/bond.rst` |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
@@ -366,9 +371,10 @@ Known issues, none of which corrupts data or hangs the block (details in
   count no line coverage. The layout runs use a Verilator model, which starts
   from random values, so only the four simulator runs see X at the bonded
   block's ports.
-- The Verilator lint runs on the layout bonded build only. The full-size and
-  options-off bonded builds take about 18 GB in it, and slang and the design
-  rules read them instead.
+- CI runs the Verilator lint on the layout bonded build only. The full-size
+  and options-off bonded lints peak at 17.8 and 13.0 GiB, too much to share a
+  24 GB machine with the rest of CI, so they were run alone, outside CI, and
+  passed. slang and the design rules read every bonded build in CI.
 - While the other lane has no slot in the shell, a lane takes up to 67 slots
   before its tready falls.
 - The mutant table holds its two waived rows, and two more lines of the shell
@@ -398,5 +404,3 @@ Not run:
 - A gate-level run of the bonded block with its two instances as netlists.
   `make gate` simulates the bonded shell's synthesized netlist around RTL
   instances.
-- The Verilator lint of the full-size and options-off bonded builds (see the
-  known issues).
