@@ -29,6 +29,8 @@ BOND_LANE_FORMAT := rtl/hv_bond_framer.sv rtl/hv_bond_llr_lane.sv rtl/hv_bond_jo
   rtl/hv_bond_status.sv $(BOND_LANE_CHECKERS) $(sort $(wildcard dv/bond_lane/*.sv))
 
 .PHONY: lint-bond_lane elab-bond_lane
+lint: lint-bond_lane
+elab: elab-bond_lane
 lint-bond_lane:
 	$(VERIBLE_FORMAT) --verify --inplace $(BOND_LANE_FORMAT)
 	for define in "" +define+HV_LAYOUT; do \

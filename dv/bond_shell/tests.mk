@@ -31,6 +31,8 @@ BOND_SHELL_CHECKERS := rtl/check/hv_bond_apb_checker.sv rtl/check/hv_bond_regs_c
   rtl/check/hv_bond_lockstep_checker.sv rtl/check/hv_bond_shell_binds.sv
 
 .PHONY: lint-bond_shell elab-bond_shell
+lint: lint-bond_shell
+elab: elab-bond_shell
 lint-bond_shell:
 	$(VERIBLE_FORMAT) --verify --inplace $(BOND_SHELL_FORMAT)
 	for stats in 1 0; do \

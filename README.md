@@ -103,8 +103,8 @@ Coverage starts once the tests have ended, because it reads their data.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall`, slang and the Verible format check on every shipped build |
-| `make elab` | each build read into synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall`, slang and the Verible format check on every shipped build, and on the bonded block's shell and lane units through their own wrappers |
+| `make elab` | each build, and the shell and lane wrappers, read into synthesis, refusing latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every self-checking test, in parallel |
 | `make coverage` | line and branch coverage merged from the data that `make test` wrote, and the test plan's cover points from the top-level run logs |
 | `make formal` | the formal proofs |
