@@ -18,11 +18,11 @@ endef
 # Compile and run a testbench in the simulator, four-state, assertions on; exits non-zero on $error,
 # $fatal or a failed assertion, and ends the run at the first of them, as Verilator does.
 # Each run takes one thread, because make already runs JOBS of them at once and the simulator's own
-# threads cost more CPU time without saving wall time. Where SIM_CACHE names a folder, a run keeps
-# its compiled design there, and a later run of the same sources and options starts from it.
+# threads cost more CPU time without saving wall time. tools/sim_run.sh starts a run once more if
+# the simulator falls back to its slow level.
 # $(call sim_run,SOURCES,TOP,SEED)
-sim_run = $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-errors 1 --threads 1 --build-threads 1 \
-  $(if $(SIM_CACHE),--cache $(SIM_CACHE))
+sim_run = tools/sim_run.sh $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-errors 1 --threads 1 \
+  --build-threads 1
 
 # Synthesis, layout and equivalence; the rules are in syn/syn.mk
 PNR ?= laypnr
