@@ -106,253 +106,6 @@ module tb_back
   profile_t profiles[$];
   int unsigned errors;
 
-  function automatic bit is_parity(ksel_e ksel, int unsigned column);
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (column == parity_column(ksel, row)) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Present entries of a column and of a row
-  function automatic int unsigned column_degree(profile_t profile, int unsigned column);
-    int unsigned degree = 0;
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      degree += entry_present(profile.rotation[row][column]);
-    end
-    return degree;
-  endfunction
-
-  function automatic int unsigned row_degree(profile_t profile, int unsigned row);
-    int unsigned degree = 0;
-    for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
-      degree += entry_present(profile.rotation[row][column]);
-    end
-    return degree;
-  endfunction
-
-  function automatic bit is_irregular(profile_t profile);
-    for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
-      if (column_degree(profile, column) != ROWS) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Number of the first table rule the profile breaks, 0 when it keeps them all
-  function automatic int unsigned broken_rule(profile_t profile);
-    int unsigned columns;
-    int unsigned delta;
-    if (!ksel_supported(
-            profile.ksel
-        ) || 32'(profile.modulus) < 2 || 32'(profile.modulus) > MAX_MODULUS ||
-            32'(profile.soft_shift) > MAX_SOFT_SHIFT) begin
-      return 1;
-    end
-    columns = columns_of(profile.ksel);
-    delta   = delta_of(profile.ksel);
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      for (int unsigned column = 0; column < columns; column++) begin
-        if ((entry_present(
-                profile.rotation[row][column]
-            ) && 32'(profile.rotation[row][column]) >= delta) ||
-                32'(profile.delay[row][column]) >= 32'(profile.modulus)) begin
-          return 1;
-        end
-      end
-    end
-    for (int unsigned parity = 0; parity < ROWS; parity++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        if ((profile.delay[row][parity_column(profile.ksel, parity)] == 0) != (row == parity)) begin
-          return 2;
-        end
-      end
-    end
-    for (int unsigned column = 0; column < columns; column++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        int unsigned delay = 32'(profile.delay[row][column]);
-        if (delay != 0 && delay < SPACING) begin
-          return 3;
-        end
-        for (int unsigned other = 0; other < row; other++) begin
-          int unsigned other_delay = 32'(profile.delay[other][column]);
-          if (delay != 0 && other_delay != 0 &&
-              (delay > other_delay ? delay - other_delay : other_delay - delay) < SPACING) begin
-            return 3;
-          end
-        end
-      end
-    end
-    for (int unsigned column = 0; column < columns; column++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        int unsigned delay = 32'(profile.delay[row][column]);
-        if (delay % 4 == 0 && delay != 0) begin
-          return 4;
-        end
-        for (int unsigned other = 0; other < row; other++) begin
-          if (32'(profile.delay[other][column]) % 4 == delay % 4) begin
-            return 4;
-          end
-        end
-      end
-    end
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (!entry_present(profile.rotation[row][parity_column(profile.ksel, row)])) begin
-        return 5;
-      end
-    end
-    for (int unsigned column = 0; column < columns; column++) begin
-      if (column_degree(profile, column) < 2) begin
-        return 6;
-      end
-    end
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (row_degree(profile, row) < 2) begin
-        return 7;
-      end
-    end
-    return 0;
-  endfunction
-
-  // A legal profile with random delays and rotations
-  function automatic profile_t random_profile(ksel_e ksel, int unsigned modulus);
-    profile_t profile;
-    int unsigned columns = columns_of(ksel);
-    int unsigned delta = delta_of(ksel);
-    profile = '0;
-    profile.ksel = ksel;
-    profile.modulus = MODULUS_W'(modulus);
-    profile.offset = OFFSET_W'($urandom_range(7, 0));
-    profile.soft_shift = SOFT_SHIFT_W'($urandom_range(MAX_SOFT_SHIFT, 0));
-    for (int unsigned column = 0; column < columns; column++) begin
-      int zero_row;
-      int unsigned attempts = 0;
-      bit done = 1'b0;
-      if (is_parity(ksel, column)) begin
-        zero_row = -1;
-        for (int unsigned row = 0; row < ROWS; row++) begin
-          if (parity_column(ksel, row) == column) begin
-            zero_row = row;
-          end
-        end
-      end else if (modulus > 40 && $urandom_range(3, 0) == 0) begin
-        zero_row = -1;
-      end else begin
-        zero_row = $urandom_range(ROWS - 1, 0);
-      end
-      while (!done) begin
-        int unsigned delay[ROWS];
-        done = 1'b1;
-        attempts++;
-        if (attempts > 100000) begin
-          $fatal(1, "no delays found for column %0d with modulus %0d", column, modulus);
-        end
-        for (int row = 0; row < ROWS; row++) begin
-          if (row == zero_row) begin
-            delay[row] = 0;
-          end else begin
-            do begin
-              delay[row] = $urandom_range(modulus - 1, SPACING);
-            end while (delay[row] % 4 == 0);
-          end
-        end
-        for (int row = 0; row < ROWS; row++) begin
-          for (int other = 0; other < row; other++) begin
-            if (delay[row] % 4 == delay[other] % 4 ||
-                (delay[row] != 0 && delay[other] != 0 &&
-                 (delay[row] > delay[other] ? delay[row] - delay[other] :
-                  delay[other] - delay[row]) < SPACING)) begin
-              done = 1'b0;
-            end
-          end
-        end
-        if (done) begin
-          for (int row = 0; row < ROWS; row++) begin
-            profile.delay[row][column] = DELAY_W'(delay[row]);
-          end
-        end
-      end
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        profile.rotation[row][column] = ROT_W'($urandom_range(delta - 1, 0));
-      end
-    end
-    return profile;
-  endfunction
-
-  // A legal profile with about every second column down to degree 2. Each column loses at most one
-  // entry and never its parity entry, so only the row rule needs another draw.
-  function automatic profile_t irregular_profile(ksel_e ksel, int unsigned modulus);
-    profile_t regular = random_profile(ksel, modulus);
-    profile_t profile;
-    int unsigned attempts = 0;
-    do begin
-      attempts++;
-      if (attempts > 1000) begin
-        $fatal(1, "no irregular profile found for K = %0d", columns_of(ksel));
-      end
-      profile = regular;
-      for (int unsigned column = 0; column < columns_of(ksel); column++) begin
-        int unsigned row = $urandom_range(ROWS - 1, 0);
-        if ($urandom_range(1, 0) == 0 && column != parity_column(ksel, row)) begin
-          profile.rotation[row][column] = ABSENT_ROTATION;
-        end
-      end
-    end while (!is_irregular(
-        profile
-    ) || broken_rule(
-        profile
-    ) != 0);
-    return profile;
-  endfunction
-
-  // A profile in the table word format, delays reduced modulo M
-  function automatic bit read_profile(string path, output profile_t profile);
-    logic [31:0] words[PROFILE_WORDS];
-    logic [31:0] config_word;
-    int file = $fopen(path, "r");
-    if (file == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-    $fclose(file);
-    foreach (words[index]) begin
-      words[index] = 'x;
-    end
-    $readmemh(path, words);
-    profile = '0;
-    config_word = words[0];
-    if ($isunknown(config_word)) begin
-      $fatal(1, "%s: no configuration word", path);
-    end
-    profile.ksel = ksel_e'(config_word[5:4]);
-    profile.modulus = config_word[14:8];
-    profile.offset = config_word[18:16];
-    profile.soft_shift = config_word[22:20];
-    if (config_word[0] == 1'b0 || !ksel_supported(
-            profile.ksel
-        ) || profile.modulus < 2 || 32'(profile.modulus) > MAX_MODULUS) begin
-      return 1'b0;
-    end
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      for (int unsigned column = 0; column < MAX_COLUMNS; column++) begin
-        int unsigned byte_index = 4 + MAX_COLUMNS * row + column;
-        int unsigned entry = MAX_COLUMNS * row + column;
-        int unsigned mother = 32'(words[byte_index/4][8*(byte_index%4)+:8]);
-        logic [31:0] rotation_word = words[19+entry/6];
-        profile.delay[row][column] = DELAY_W'(mother % profile.modulus);
-        profile.rotation[row][column] = rotation_word[5*(entry%6)+:5];
-      end
-    end
-    for (int unsigned column = columns_of(profile.ksel); column < MAX_COLUMNS; column++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        profile.delay[row][column] = '0;
-        profile.rotation[row][column] = '0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // Scheduler: advances at random while the egress gives credit
   int unsigned stall_percent;
   int unsigned ready_percent;
@@ -379,80 +132,6 @@ module tb_back
 
   // Stage chain output
   chain_slot_t slot_queue[$];
-
-  function automatic slot_bits_t random_bits();
-    slot_bits_t bits;
-    for (int unsigned index = 0; index < SLOT_SYMBOLS; index++) begin
-      bits[index] = 1'($urandom_range(1, 0));
-    end
-    return bits;
-  endfunction
-
-  function automatic frame_record_t random_record();
-    logic [$bits(frame_record_t)+31:0] bits;
-    for (int unsigned index = 0; index < $bits(frame_record_t); index += 32) begin
-      bits[index+:32] = $urandom;
-    end
-    return frame_record_t'(bits[$bits(frame_record_t)-1:0]);
-  endfunction
-
-  // Posteriors in -127..127 with the sign of the hard decision: full magnitude, small values, values
-  // next to a step of every SHIFT, and uniform ones
-  function automatic posterior_slot_t posterior_of(slot_bits_t hard);
-    posterior_slot_t posterior;
-    for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
-      logic [31:0] roll = $urandom;
-      int magnitude;
-      unique case (roll[2:0])
-        0: magnitude = POST_MAX;
-        1, 2: magnitude = int'(roll[7:4]);
-        3:
-        magnitude = (int'(roll[10:8]) + 1) * 2 ** (int'(roll[13:11]) % (MAX_SOFT_SHIFT + 1)) +
-            int'(roll[15:14]) % 3 - 1;
-        default: magnitude = int'(roll[22:16]);
-      endcase
-      if (magnitude > POST_MAX) begin
-        magnitude = POST_MAX;
-      end
-      if (hard[symbol] && magnitude == 0) begin
-        magnitude = 1;
-      end
-      posterior[symbol] = POST_W'(hard[symbol] ? -magnitude : magnitude);
-    end
-    return posterior;
-  endfunction
-
-  // Soft value and reliability of the specification, from the posterior as a signed number
-  function automatic int reliability_of(posterior_t posterior, int unsigned shift);
-    int value = int'($signed(posterior));
-    int level = (value < 0 ? -value : value) / (2 ** shift);
-    return level > int'(RELIABILITY_MAX) ? int'(RELIABILITY_MAX) : level;
-  endfunction
-
-  function automatic logic [SOFT_W-1:0] soft_of(posterior_t posterior, int unsigned shift);
-    int level = reliability_of(posterior, shift);
-    return SOFT_W'($signed(posterior) < 0 ? -level : level);
-  endfunction
-
-  // ECC flags of a slot, each set with a chance of one in `odds`
-  function automatic ecc_flags_t random_flags(int unsigned odds);
-    ecc_flags_t flags;
-    flags.corrected = $urandom_range(odds - 1, 0) == 0;
-    flags.uncorrectable = $urandom_range(odds - 1, 0) == 0;
-    return flags;
-  endfunction
-
-  // Empty slots and error markers carry stray flags, which no frame may take
-  function automatic chain_slot_t empty_slot();
-    chain_slot_t slot;
-    slot.tag = '0;
-    slot.record_valid = 1'b0;
-    slot.record = random_record();
-    slot.posterior = posterior_of(random_bits());
-    slot.channel = random_bits();
-    slot.ecc = random_flags(4);
-    return slot;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -497,36 +176,6 @@ module tb_back
   longint skipped_frames;
   longint whole_frames;
 
-  function automatic int unsigned count_ones(slot_bits_t bits);
-    int unsigned count = 0;
-    for (int unsigned index = 0; index < SLOT_SYMBOLS; index++) begin
-      count += bits[index];
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned syndrome_weight(profile_t profile, slot_bits_t hard[],
-                                                  int unsigned length);
-    int unsigned columns = columns_of(profile.ksel);
-    int unsigned delta = delta_of(profile.ksel);
-    int unsigned weight = 0;
-    for (int check_slot = 0; check_slot < int'(length); check_slot++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        for (int unsigned lane = 0; lane < delta; lane++) begin
-          logic parity = 1'b0;
-          for (int unsigned column = 0; column < columns; column++) begin
-            int slot = check_slot - int'(profile.delay[row][column]);
-            if (slot >= 0 && entry_present(profile.rotation[row][column])) begin
-              parity ^= hard[slot][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
-            end
-          end
-          weight += parity;
-        end
-      end
-    end
-    return weight;
-  endfunction
-
   // Irregular frames, and frames next to one of the other kind and another memory with no slot
   // between them
   bit neighbour_valid;
@@ -540,312 +189,9 @@ module tb_back
   // Frames by the ECC flags of their status: none, corrected, uncorrectable, both
   longint ecc_frames[4];
 
-  function automatic void add_gap(int unsigned slots);
-    repeat (slots) slot_queue.push_back(empty_slot());
-    if (slots != 0) begin
-      neighbour_valid = 1'b0;
-    end
-  endfunction
-
-  function automatic void add_marker(logic [TAG_W-1:0] tag);
-    chain_slot_t slot = empty_slot();
-    beat_t beat;
-    slot.tag.error = 1'b1;
-    slot.record_valid = 1'b1;
-    slot.record.error = 1'b1;
-    slot.record.tag = tag;
-    slot.ecc = random_flags(2);
-    slot_queue.push_back(slot);
-    neighbour_valid = 1'b0;
-
-    beat = '0;
-    beat.last = 1'b1;
-    beat.user.tag = tag;
-    beat.user.desc_invalid = 1'b1;
-    expected_beats.push_back(beat);
-    if (SOFT_EN) begin
-      expected_soft.push_back('{last: 1'b1, data: '0});
-    end
-    expected_invalid++;
-  endfunction
-
-  // One frame: encoded from the specification, a few decisions flipped, and its expected output
-  function automatic void add_frame(profile_t profile, int unsigned length, int unsigned shorten,
-                                    bit early, bit missing, int unsigned flips,
-                                    logic [TAG_W-1:0] tag);
-    int unsigned columns = columns_of(profile.ksel);
-    int unsigned delta = delta_of(profile.ksel);
-    int unsigned info_bits = info_bits_of(profile.ksel);
-    int unsigned memory = 32'(profile.modulus) - 1;
-    int unsigned data_slots = length > memory ? length - memory : 0;
-    int unsigned bits = data_slots * info_bits - shorten;
-    int unsigned weight;
-    int unsigned beats;
-    int unsigned info_symbol[$];
-    int unsigned shift = $urandom_range(MAX_SOFT_SHIFT, 0);
-    int unsigned ecc_odds = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4 * length, length / 2);
-    int unsigned skipped = $urandom_range(2, 0) == 0 ? $urandom_range(STAGES - 1, 1) : 0;
-    ecc_flags_t frame_ecc = '0;
-    slot_bits_t code[];
-    slot_bits_t hard[];
-    posterior_slot_t posterior[];
-    frame_record_t record;
-
-    for (int unsigned column = 0; column < columns; column++) begin
-      if (!is_parity(profile.ksel, column)) begin
-        for (int unsigned lane = 0; lane < delta; lane++) begin
-          info_symbol.push_back(column * delta + lane);
-        end
-      end
-    end
-
-    // Encoder
-    code = new[length];
-    for (int slot = 0; slot < int'(length); slot++) begin
-      code[slot] = '0;
-      for (int unsigned position = 0; position < info_bits; position++) begin
-        if (slot * info_bits + position < bits) begin
-          code[slot][info_symbol[position]] = 1'($urandom_range(1, 0));
-        end
-      end
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        int unsigned parity = parity_column(profile.ksel, row);
-        for (int unsigned lane = 0; lane < delta; lane++) begin
-          logic sum = 1'b0;
-          for (int unsigned column = 0; column < columns; column++) begin
-            int source = slot - int'(profile.delay[row][column]);
-            if (column != parity && source >= 0 && entry_present(
-                    profile.rotation[row][column]
-                )) begin
-              sum ^= code[source][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
-            end
-          end
-          code[slot][parity*delta+(lane+32'(profile.rotation[row][parity]))%delta] = sum;
-        end
-      end
-    end
-
-    if (syndrome_weight(profile, code, length) != 0) begin
-      $fatal(1, "testbench encoder: codeword of K = %0d breaks its checks", columns);
-    end
-
-    hard = new[length];
-    foreach (code[slot]) begin
-      hard[slot] = code[slot];
-    end
-    repeat (flips) begin
-      int unsigned slot = $urandom_range(length - 1, 0);
-      int unsigned symbol = $urandom_range(SLOT_SYMBOLS - 1, 0);
-      hard[slot][symbol] = !hard[slot][symbol];
-    end
-    weight = syndrome_weight(profile, hard, length);
-    posterior = new[length];
-    foreach (hard[slot]) begin
-      posterior[slot] = posterior_of(hard[slot]);
-    end
-
-    // Chain slots
-    record = '0;
-    record.tag = tag;
-    record.length = FRAME_LEN_W'(length);
-    record.data_slots = FRAME_LEN_W'(data_slots);
-    record.bits = BITS_W'(bits);
-    record.forced_slot = SLOT_INDEX_W'(bits / info_bits);
-    record.forced_info = INFO_W'(bits % info_bits);
-    record.profile = profile;
-    record.profile.soft_shift = SOFT_SHIFT_W'(shift);
-    record.skipped = STAGE_COUNT_W'(skipped);
-    shift_frames[shift]++;
-
-    for (int unsigned slot = 0; slot < length; slot++) begin
-      chain_slot_t chain_slot;
-      slot_bits_t  channel_hard = random_bits();
-      chain_slot.tag = '0;
-      chain_slot.tag.valid = 1'b1;
-      chain_slot.tag.first = slot == 0;
-      chain_slot.tag.last = slot == length - 1;
-      chain_slot.tag.tlast_early = slot == length - 1 && early;
-      chain_slot.tag.tlast_missing = slot == length - 1 && missing;
-      chain_slot.tag.index = SLOT_INDEX_W'(slot);
-      chain_slot.record_valid = slot == 0;
-      chain_slot.record = slot == 0 ? record : random_record();
-      chain_slot.posterior = posterior[slot];
-      chain_slot.channel = channel_hard;
-      chain_slot.ecc = ecc_odds == 0 ? '0 : random_flags(ecc_odds);
-      frame_ecc |= chain_slot.ecc;
-      slot_queue.push_back(chain_slot);
-      if (STATS_EN) begin
-        expected_ones += 64'(count_ones(channel_hard & ~hard[slot]));
-        expected_zeros += 64'(count_ones(~channel_hard & hard[slot]));
-      end
-    end
-
-    // Beats
-    beats = bits == 0 ? 1 : (bits + BEAT_W - 1) / BEAT_W;
-    for (int unsigned index = 0; index < beats; index++) begin
-      beat_t beat = '0;
-      soft_beat_t soft_beat = '0;
-      for (int unsigned offset = 0; offset < BEAT_W; offset++) begin
-        int unsigned frame_bit = index * BEAT_W + offset;
-        if (frame_bit < bits) begin
-          int unsigned slot = frame_bit / info_bits;
-          int unsigned symbol = info_symbol[frame_bit%info_bits];
-          logic [SOFT_W-1:0] value = skipped == 0 ? soft_of(
-              posterior[slot][symbol], shift
-          ) : hard[slot][symbol] ? SOFT_W'(-RELIABILITY_MAX) : SOFT_W'(RELIABILITY_MAX);
-          beat.data[offset] = hard[slot][symbol];
-          soft_beat.data[SOFT_W*offset+:SOFT_W] = value;
-          soft_saturated += value == SOFT_W'(RELIABILITY_MAX) || value == SOFT_W'(-RELIABILITY_MAX);
-          soft_zero_ones += value == '0 && hard[slot][symbol];
-          full_magnitude += posterior[slot][symbol] == POST_W'(POST_MAX) ||
-              posterior[slot][symbol] == POST_W'(-POST_MAX);
-        end
-      end
-      soft_beat.last = index == beats - 1;
-      if (SOFT_EN) begin
-        expected_soft.push_back(soft_beat);
-      end
-      if (index == beats - 1) begin
-        beat.last = 1'b1;
-        beat.user.tag = tag;
-        beat.user.uncorrectable = weight != 0;
-        beat.user.tlast_early = early;
-        beat.user.tlast_missing = missing;
-        beat.user.ecc_corrected = frame_ecc.corrected;
-        beat.user.ecc_uncorrectable = frame_ecc.uncorrectable;
-        beat.user.syndrome_weight = WEIGHT_W'(weight);
-        beat.user.stages = STAGE_COUNT_W'(STAGES - skipped);
-      end
-      expected_beats.push_back(beat);
-    end
-
-    if (is_irregular(profile)) begin
-      irregular_frames++;
-      irregular_clean += flips == 0;
-      irregular_shortened += shorten != 0 && bits != 0;
-      irregular_no_data += data_slots == 0;
-    end
-    if (neighbour_valid && is_irregular(
-            profile
-        ) != is_irregular(
-            neighbour_profile
-        ) && profile.modulus != neighbour_profile.modulus) begin
-      mixed_neighbours++;
-    end
-    neighbour_valid   = 1'b1;
-    neighbour_profile = profile;
-
-    expected_frames++;
-    expected_uncorrectable += weight != 0;
-    expected_early += early;
-    expected_missing += missing;
-    expected_skipped += 64'(skipped);
-    if (skipped != 0) begin
-      skipped_frames++;
-    end else begin
-      whole_frames++;
-    end
-    ecc_frames[frame_ecc]++;
-  endfunction
-
   // A random frame or error marker with the spread of lengths and sizes the units must handle
   logic [TAG_W-1:0] next_tag;
   int unsigned frame_kinds[8];
-
-  function automatic void add_random_frame();
-    profile_t profile = profiles[$urandom_range(profiles.size()-1, 0)];
-    int unsigned info_bits = info_bits_of(profile.ksel);
-    int unsigned memory = 32'(profile.modulus) - 1;
-    int unsigned length;
-    int unsigned data_slots;
-    int unsigned capacity;
-    int unsigned shorten;
-    int unsigned kind;
-
-    add_gap($urandom_range(3, 0) == 0 ? $urandom_range(3, 1) : 0);
-    next_tag++;
-
-    if ($urandom_range(9, 0) == 0) begin
-      frame_kinds[0]++;
-      add_marker(next_tag);
-      return;
-    end
-
-    // Lengths around the tail, so that frames without data stay a small share
-    unique case ($urandom_range(
-        9, 0
-    ))
-      0: length = MIN_FRAME;
-      1, 2, 3: length = memory + $urandom_range(150, 40);
-      default: length = memory + $urandom_range(40, 1);
-    endcase
-    if (length < MIN_FRAME) begin
-      length = MIN_FRAME;
-    end
-    data_slots = length > memory ? length - memory : 0;
-    capacity = data_slots * info_bits;
-
-    // Shortening: none, all, B up to one beat, B a whole number of beats, or any
-    kind = capacity == 0 ? 2 : $urandom_range(5, 1);
-    unique case (kind)
-      1: shorten = 0;
-      2: shorten = capacity;
-      3: shorten = capacity - $urandom_range(capacity < BEAT_W ? capacity : BEAT_W, 1);
-      4: shorten = capacity - BEAT_W * $urandom_range(capacity / BEAT_W, 0);
-      default: shorten = $urandom_range(capacity, 0);
-    endcase
-    frame_kinds[kind]++;
-    if (capacity - shorten > BEAT_W) begin
-      frame_kinds[6]++;
-    end
-
-    add_frame(profile, length, shorten, $urandom_range(9, 0) == 0, $urandom_range(9, 0) == 0,
-              $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4, 1), next_tag);
-  endfunction
-
-  // Every irregular profile between two frames of a regular one of another memory, with no slot
-  // between them: a shortened frame and, where m_s allows it, one with N <= m_s. No decision is
-  // flipped, so each of these frames must have zero syndrome weight.
-  function automatic int unsigned data_length(profile_t profile);
-    int unsigned length = 32'(profile.modulus) - 1 + $urandom_range(40, 1);
-    return length < MIN_FRAME ? MIN_FRAME : length;
-  endfunction
-
-  task automatic add_irregular_mix();
-    foreach (profiles[index]) begin
-      profile_t profile = profiles[index];
-      profile_t partners[$];
-      profile_t partner;
-      int unsigned memory = 32'(profile.modulus) - 1;
-      int unsigned length;
-      if (!is_irregular(profile)) begin
-        continue;
-      end
-      partners =
-          profiles.find(other) with (!is_irregular(other) && other.modulus != profile.modulus);
-      if (partners.size() == 0) begin
-        fail($sformatf("no regular profile with a memory other than %0d", memory));
-        continue;
-      end
-      partner = partners[$urandom_range(partners.size()-1, 0)];
-      while (slot_queue.size() > QUEUE_LIMIT) begin
-        @(posedge clk);
-      end
-
-      next_tag++;
-      add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
-      length = data_length(profile);
-      next_tag++;
-      add_frame(profile, length, $urandom_range(
-                (length - memory) * info_bits_of(profile.ksel) - 1, 1), 1'b0, 1'b0, 0, next_tag);
-      if (memory >= MIN_FRAME) begin
-        next_tag++;
-        add_frame(profile, $urandom_range(memory, MIN_FRAME), 0, 1'b0, 1'b0, 0, next_tag);
-      end
-      next_tag++;
-      add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
-    end
-  endtask
 
   // Monitors
   slot_tag_t sent_tags[$];
@@ -876,14 +222,6 @@ module tb_back
   longint soft_taken;
   longint soft_lead;
   longint hard_lead;
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors > 20) begin
-      $fatal(1, "too many errors");
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1083,15 +421,791 @@ module tb_back
   // mode holds one output stream, each in turn, while the other runs ahead.
   bit modes_running;
 
-  function automatic int unsigned random_ready();
-    unique case ($urandom_range(
-        4, 0
-    ))
-      0, 1: return 100;
-      2: return 70;
-      3: return 30;
-      default: return 5;
-    endcase
+  // The testbench's tasks and functions are static methods of a class, because Verilator compiles
+  // each of them once there, while it copies a module's task into every call. Those that the
+  // clocked blocks call stay in the module, where Verilator orders their reads against the units'
+  // registers.
+  class back_test;
+    static function automatic bit is_parity(ksel_e ksel, int unsigned column);
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        if (column == parity_column(ksel, row)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Present entries of a column and of a row
+    static function automatic int unsigned column_degree(profile_t profile, int unsigned column);
+      int unsigned degree = 0;
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        degree += entry_present(profile.rotation[row][column]);
+      end
+      return degree;
+    endfunction
+
+    static function automatic int unsigned row_degree(profile_t profile, int unsigned row);
+      int unsigned degree = 0;
+      for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+        degree += entry_present(profile.rotation[row][column]);
+      end
+      return degree;
+    endfunction
+
+    static function automatic bit is_irregular(profile_t profile);
+      for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+        if (column_degree(profile, column) != ROWS) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Number of the first table rule the profile breaks, 0 when it keeps them all
+    static function automatic int unsigned broken_rule(profile_t profile);
+      int unsigned columns;
+      int unsigned delta;
+      if (!ksel_supported(
+              profile.ksel
+          ) || 32'(profile.modulus) < 2 || 32'(profile.modulus) > MAX_MODULUS ||
+              32'(profile.soft_shift) > MAX_SOFT_SHIFT) begin
+        return 1;
+      end
+      columns = columns_of(profile.ksel);
+      delta   = delta_of(profile.ksel);
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        for (int unsigned column = 0; column < columns; column++) begin
+          if ((entry_present(
+                  profile.rotation[row][column]
+              ) && 32'(profile.rotation[row][column]) >= delta) ||
+                  32'(profile.delay[row][column]) >= 32'(profile.modulus)) begin
+            return 1;
+          end
+        end
+      end
+      for (int unsigned parity = 0; parity < ROWS; parity++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          if ((profile.delay[row][parity_column(
+                  profile.ksel, parity
+              )] == 0) != (row == parity)) begin
+            return 2;
+          end
+        end
+      end
+      for (int unsigned column = 0; column < columns; column++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          int unsigned delay = 32'(profile.delay[row][column]);
+          if (delay != 0 && delay < SPACING) begin
+            return 3;
+          end
+          for (int unsigned other = 0; other < row; other++) begin
+            int unsigned other_delay = 32'(profile.delay[other][column]);
+            if (delay != 0 && other_delay != 0 &&
+                (delay > other_delay ? delay - other_delay : other_delay - delay) < SPACING) begin
+              return 3;
+            end
+          end
+        end
+      end
+      for (int unsigned column = 0; column < columns; column++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          int unsigned delay = 32'(profile.delay[row][column]);
+          if (delay % 4 == 0 && delay != 0) begin
+            return 4;
+          end
+          for (int unsigned other = 0; other < row; other++) begin
+            if (32'(profile.delay[other][column]) % 4 == delay % 4) begin
+              return 4;
+            end
+          end
+        end
+      end
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        if (!entry_present(profile.rotation[row][parity_column(profile.ksel, row)])) begin
+          return 5;
+        end
+      end
+      for (int unsigned column = 0; column < columns; column++) begin
+        if (column_degree(profile, column) < 2) begin
+          return 6;
+        end
+      end
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        if (row_degree(profile, row) < 2) begin
+          return 7;
+        end
+      end
+      return 0;
+    endfunction
+
+    // A legal profile with random delays and rotations
+    static function automatic profile_t random_profile(ksel_e ksel, int unsigned modulus);
+      profile_t profile;
+      int unsigned columns = columns_of(ksel);
+      int unsigned delta = delta_of(ksel);
+      profile = '0;
+      profile.ksel = ksel;
+      profile.modulus = MODULUS_W'(modulus);
+      profile.offset = OFFSET_W'($urandom_range(7, 0));
+      profile.soft_shift = SOFT_SHIFT_W'($urandom_range(MAX_SOFT_SHIFT, 0));
+      for (int unsigned column = 0; column < columns; column++) begin
+        int zero_row;
+        int unsigned attempts = 0;
+        bit done = 1'b0;
+        if (is_parity(ksel, column)) begin
+          zero_row = -1;
+          for (int unsigned row = 0; row < ROWS; row++) begin
+            if (parity_column(ksel, row) == column) begin
+              zero_row = row;
+            end
+          end
+        end else if (modulus > 40 && $urandom_range(3, 0) == 0) begin
+          zero_row = -1;
+        end else begin
+          zero_row = $urandom_range(ROWS - 1, 0);
+        end
+        while (!done) begin
+          int unsigned delay[ROWS];
+          done = 1'b1;
+          attempts++;
+          if (attempts > 100000) begin
+            $fatal(1, "no delays found for column %0d with modulus %0d", column, modulus);
+          end
+          for (int row = 0; row < ROWS; row++) begin
+            if (row == zero_row) begin
+              delay[row] = 0;
+            end else begin
+              do begin
+                delay[row] = $urandom_range(modulus - 1, SPACING);
+              end while (delay[row] % 4 == 0);
+            end
+          end
+          for (int row = 0; row < ROWS; row++) begin
+            for (int other = 0; other < row; other++) begin
+              if (delay[row] % 4 == delay[other] % 4 ||
+                  (delay[row] != 0 && delay[other] != 0 &&
+                   (delay[row] > delay[other] ? delay[row] - delay[other] :
+                    delay[other] - delay[row]) < SPACING)) begin
+                done = 1'b0;
+              end
+            end
+          end
+          if (done) begin
+            for (int row = 0; row < ROWS; row++) begin
+              profile.delay[row][column] = DELAY_W'(delay[row]);
+            end
+          end
+        end
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          profile.rotation[row][column] = ROT_W'($urandom_range(delta - 1, 0));
+        end
+      end
+      return profile;
+    endfunction
+
+    // A legal profile with about every second column down to degree 2. Each column loses at most
+    // one entry and never its parity entry, so only the row rule needs another draw.
+    static function automatic profile_t irregular_profile(ksel_e ksel, int unsigned modulus);
+      profile_t regular = random_profile(ksel, modulus);
+      profile_t profile;
+      int unsigned attempts = 0;
+      do begin
+        attempts++;
+        if (attempts > 1000) begin
+          $fatal(1, "no irregular profile found for K = %0d", columns_of(ksel));
+        end
+        profile = regular;
+        for (int unsigned column = 0; column < columns_of(ksel); column++) begin
+          int unsigned row = $urandom_range(ROWS - 1, 0);
+          if ($urandom_range(1, 0) == 0 && column != parity_column(ksel, row)) begin
+            profile.rotation[row][column] = ABSENT_ROTATION;
+          end
+        end
+      end while (!is_irregular(
+          profile
+      ) || broken_rule(
+          profile
+      ) != 0);
+      return profile;
+    endfunction
+
+    // A profile in the table word format, delays reduced modulo M
+    static function automatic bit read_profile(string path, output profile_t profile);
+      logic [31:0] words[PROFILE_WORDS];
+      logic [31:0] config_word;
+      int file = $fopen(path, "r");
+      if (file == 0) begin
+        $fatal(1, "cannot open %s", path);
+      end
+      $fclose(file);
+      foreach (words[index]) begin
+        words[index] = 'x;
+      end
+      $readmemh(path, words);
+      profile = '0;
+      config_word = words[0];
+      if ($isunknown(config_word)) begin
+        $fatal(1, "%s: no configuration word", path);
+      end
+      profile.ksel = ksel_e'(config_word[5:4]);
+      profile.modulus = config_word[14:8];
+      profile.offset = config_word[18:16];
+      profile.soft_shift = config_word[22:20];
+      if (config_word[0] == 1'b0 || !ksel_supported(
+              profile.ksel
+          ) || profile.modulus < 2 || 32'(profile.modulus) > MAX_MODULUS) begin
+        return 1'b0;
+      end
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        for (int unsigned column = 0; column < MAX_COLUMNS; column++) begin
+          int unsigned byte_index = 4 + MAX_COLUMNS * row + column;
+          int unsigned entry = MAX_COLUMNS * row + column;
+          int unsigned mother = 32'(words[byte_index/4][8*(byte_index%4)+:8]);
+          logic [31:0] rotation_word = words[19+entry/6];
+          profile.delay[row][column] = DELAY_W'(mother % profile.modulus);
+          profile.rotation[row][column] = rotation_word[5*(entry%6)+:5];
+        end
+      end
+      for (int unsigned column = columns_of(profile.ksel); column < MAX_COLUMNS; column++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          profile.delay[row][column] = '0;
+          profile.rotation[row][column] = '0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    static function automatic logic [SOFT_W-1:0] soft_of(posterior_t posterior, int unsigned shift);
+      int level = reliability_of(posterior, shift);
+      return SOFT_W'($signed(posterior) < 0 ? -level : level);
+    endfunction
+
+    static function automatic int unsigned count_ones(slot_bits_t bits);
+      int unsigned count = 0;
+      for (int unsigned index = 0; index < SLOT_SYMBOLS; index++) begin
+        count += bits[index];
+      end
+      return count;
+    endfunction
+
+    static function automatic int unsigned syndrome_weight(profile_t profile, slot_bits_t hard[],
+                                                           int unsigned length);
+      int unsigned columns = columns_of(profile.ksel);
+      int unsigned delta = delta_of(profile.ksel);
+      int unsigned weight = 0;
+      for (int check_slot = 0; check_slot < int'(length); check_slot++) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          for (int unsigned lane = 0; lane < delta; lane++) begin
+            logic parity = 1'b0;
+            for (int unsigned column = 0; column < columns; column++) begin
+              int slot = check_slot - int'(profile.delay[row][column]);
+              if (slot >= 0 && entry_present(profile.rotation[row][column])) begin
+                parity ^= hard[slot][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
+              end
+            end
+            weight += parity;
+          end
+        end
+      end
+      return weight;
+    endfunction
+
+    static function automatic void add_gap(int unsigned slots);
+      repeat (slots) slot_queue.push_back(empty_slot());
+      if (slots != 0) begin
+        neighbour_valid = 1'b0;
+      end
+    endfunction
+
+    static function automatic void add_marker(logic [TAG_W-1:0] tag);
+      chain_slot_t slot = empty_slot();
+      beat_t beat;
+      slot.tag.error = 1'b1;
+      slot.record_valid = 1'b1;
+      slot.record.error = 1'b1;
+      slot.record.tag = tag;
+      slot.ecc = random_flags(2);
+      slot_queue.push_back(slot);
+      neighbour_valid = 1'b0;
+
+      beat = '0;
+      beat.last = 1'b1;
+      beat.user.tag = tag;
+      beat.user.desc_invalid = 1'b1;
+      expected_beats.push_back(beat);
+      if (SOFT_EN) begin
+        expected_soft.push_back('{last: 1'b1, data: '0});
+      end
+      expected_invalid++;
+    endfunction
+
+    // One frame: encoded from the specification, a few decisions flipped, and its expected output
+    static function automatic void add_frame(profile_t profile, int unsigned length,
+                                             int unsigned shorten, bit early, bit missing,
+                                             int unsigned flips, logic [TAG_W-1:0] tag);
+      int unsigned columns = columns_of(profile.ksel);
+      int unsigned delta = delta_of(profile.ksel);
+      int unsigned info_bits = info_bits_of(profile.ksel);
+      int unsigned memory = 32'(profile.modulus) - 1;
+      int unsigned data_slots = length > memory ? length - memory : 0;
+      int unsigned bits = data_slots * info_bits - shorten;
+      int unsigned weight;
+      int unsigned beats;
+      int unsigned info_symbol[$];
+      int unsigned shift = $urandom_range(MAX_SOFT_SHIFT, 0);
+      int unsigned ecc_odds = $urandom_range(
+          2, 0
+      ) == 0 ? 0 : $urandom_range(
+          4 * length, length / 2
+      );
+      int unsigned skipped = $urandom_range(2, 0) == 0 ? $urandom_range(STAGES - 1, 1) : 0;
+      ecc_flags_t frame_ecc = '0;
+      slot_bits_t code[];
+      slot_bits_t hard[];
+      posterior_slot_t posterior[];
+      frame_record_t record;
+
+      for (int unsigned column = 0; column < columns; column++) begin
+        if (!is_parity(profile.ksel, column)) begin
+          for (int unsigned lane = 0; lane < delta; lane++) begin
+            info_symbol.push_back(column * delta + lane);
+          end
+        end
+      end
+
+      // Encoder
+      code = new[length];
+      for (int slot = 0; slot < int'(length); slot++) begin
+        code[slot] = '0;
+        for (int unsigned position = 0; position < info_bits; position++) begin
+          if (slot * info_bits + position < bits) begin
+            code[slot][info_symbol[position]] = 1'($urandom_range(1, 0));
+          end
+        end
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          int unsigned parity = parity_column(profile.ksel, row);
+          for (int unsigned lane = 0; lane < delta; lane++) begin
+            logic sum = 1'b0;
+            for (int unsigned column = 0; column < columns; column++) begin
+              int source = slot - int'(profile.delay[row][column]);
+              if (column != parity && source >= 0 && entry_present(
+                      profile.rotation[row][column]
+                  )) begin
+                sum ^= code[source][column*delta+(lane+32'(profile.rotation[row][column]))%delta];
+              end
+            end
+            code[slot][parity*delta+(lane+32'(profile.rotation[row][parity]))%delta] = sum;
+          end
+        end
+      end
+
+      if (syndrome_weight(profile, code, length) != 0) begin
+        $fatal(1, "testbench encoder: codeword of K = %0d breaks its checks", columns);
+      end
+
+      hard = new[length];
+      foreach (code[slot]) begin
+        hard[slot] = code[slot];
+      end
+      repeat (flips) begin
+        int unsigned slot = $urandom_range(length - 1, 0);
+        int unsigned symbol = $urandom_range(SLOT_SYMBOLS - 1, 0);
+        hard[slot][symbol] = !hard[slot][symbol];
+      end
+      weight = syndrome_weight(profile, hard, length);
+      posterior = new[length];
+      foreach (hard[slot]) begin
+        posterior[slot] = posterior_of(hard[slot]);
+      end
+
+      // Chain slots
+      record = '0;
+      record.tag = tag;
+      record.length = FRAME_LEN_W'(length);
+      record.data_slots = FRAME_LEN_W'(data_slots);
+      record.bits = BITS_W'(bits);
+      record.forced_slot = SLOT_INDEX_W'(bits / info_bits);
+      record.forced_info = INFO_W'(bits % info_bits);
+      record.profile = profile;
+      record.profile.soft_shift = SOFT_SHIFT_W'(shift);
+      record.skipped = STAGE_COUNT_W'(skipped);
+      shift_frames[shift]++;
+
+      for (int unsigned slot = 0; slot < length; slot++) begin
+        chain_slot_t chain_slot;
+        slot_bits_t  channel_hard = random_bits();
+        chain_slot.tag = '0;
+        chain_slot.tag.valid = 1'b1;
+        chain_slot.tag.first = slot == 0;
+        chain_slot.tag.last = slot == length - 1;
+        chain_slot.tag.tlast_early = slot == length - 1 && early;
+        chain_slot.tag.tlast_missing = slot == length - 1 && missing;
+        chain_slot.tag.index = SLOT_INDEX_W'(slot);
+        chain_slot.record_valid = slot == 0;
+        chain_slot.record = slot == 0 ? record : random_record();
+        chain_slot.posterior = posterior[slot];
+        chain_slot.channel = channel_hard;
+        chain_slot.ecc = ecc_odds == 0 ? '0 : random_flags(ecc_odds);
+        frame_ecc |= chain_slot.ecc;
+        slot_queue.push_back(chain_slot);
+        if (STATS_EN) begin
+          expected_ones += 64'(count_ones(channel_hard & ~hard[slot]));
+          expected_zeros += 64'(count_ones(~channel_hard & hard[slot]));
+        end
+      end
+
+      // Beats
+      beats = bits == 0 ? 1 : (bits + BEAT_W - 1) / BEAT_W;
+      for (int unsigned index = 0; index < beats; index++) begin
+        beat_t beat = '0;
+        soft_beat_t soft_beat = '0;
+        for (int unsigned offset = 0; offset < BEAT_W; offset++) begin
+          int unsigned frame_bit = index * BEAT_W + offset;
+          if (frame_bit < bits) begin
+            int unsigned slot = frame_bit / info_bits;
+            int unsigned symbol = info_symbol[frame_bit%info_bits];
+            logic [SOFT_W-1:0] value = skipped == 0 ? soft_of(
+                posterior[slot][symbol], shift
+            ) : hard[slot][symbol] ? SOFT_W'(-RELIABILITY_MAX) : SOFT_W'(RELIABILITY_MAX);
+            beat.data[offset] = hard[slot][symbol];
+            soft_beat.data[SOFT_W*offset+:SOFT_W] = value;
+            soft_saturated += value == SOFT_W'(RELIABILITY_MAX) || value == SOFT_W'(-RELIABILITY_MAX);
+            soft_zero_ones += value == '0 && hard[slot][symbol];
+            full_magnitude += posterior[slot][symbol] == POST_W'(POST_MAX) ||
+                posterior[slot][symbol] == POST_W'(-POST_MAX);
+          end
+        end
+        soft_beat.last = index == beats - 1;
+        if (SOFT_EN) begin
+          expected_soft.push_back(soft_beat);
+        end
+        if (index == beats - 1) begin
+          beat.last = 1'b1;
+          beat.user.tag = tag;
+          beat.user.uncorrectable = weight != 0;
+          beat.user.tlast_early = early;
+          beat.user.tlast_missing = missing;
+          beat.user.ecc_corrected = frame_ecc.corrected;
+          beat.user.ecc_uncorrectable = frame_ecc.uncorrectable;
+          beat.user.syndrome_weight = WEIGHT_W'(weight);
+          beat.user.stages = STAGE_COUNT_W'(STAGES - skipped);
+        end
+        expected_beats.push_back(beat);
+      end
+
+      if (is_irregular(profile)) begin
+        irregular_frames++;
+        irregular_clean += flips == 0;
+        irregular_shortened += shorten != 0 && bits != 0;
+        irregular_no_data += data_slots == 0;
+      end
+      if (neighbour_valid && is_irregular(
+              profile
+          ) != is_irregular(
+              neighbour_profile
+          ) && profile.modulus != neighbour_profile.modulus) begin
+        mixed_neighbours++;
+      end
+      neighbour_valid   = 1'b1;
+      neighbour_profile = profile;
+
+      expected_frames++;
+      expected_uncorrectable += weight != 0;
+      expected_early += early;
+      expected_missing += missing;
+      expected_skipped += 64'(skipped);
+      if (skipped != 0) begin
+        skipped_frames++;
+      end else begin
+        whole_frames++;
+      end
+      ecc_frames[frame_ecc]++;
+    endfunction
+
+    static function automatic void add_random_frame();
+      profile_t profile = profiles[$urandom_range(profiles.size()-1, 0)];
+      int unsigned info_bits = info_bits_of(profile.ksel);
+      int unsigned memory = 32'(profile.modulus) - 1;
+      int unsigned length;
+      int unsigned data_slots;
+      int unsigned capacity;
+      int unsigned shorten;
+      int unsigned kind;
+
+      add_gap($urandom_range(3, 0) == 0 ? $urandom_range(3, 1) : 0);
+      next_tag++;
+
+      if ($urandom_range(9, 0) == 0) begin
+        frame_kinds[0]++;
+        add_marker(next_tag);
+        return;
+      end
+
+      // Lengths around the tail, so that frames without data stay a small share
+      unique case ($urandom_range(
+          9, 0
+      ))
+        0: length = MIN_FRAME;
+        1, 2, 3: length = memory + $urandom_range(150, 40);
+        default: length = memory + $urandom_range(40, 1);
+      endcase
+      if (length < MIN_FRAME) begin
+        length = MIN_FRAME;
+      end
+      data_slots = length > memory ? length - memory : 0;
+      capacity = data_slots * info_bits;
+
+      // Shortening: none, all, B up to one beat, B a whole number of beats, or any
+      kind = capacity == 0 ? 2 : $urandom_range(5, 1);
+      unique case (kind)
+        1: shorten = 0;
+        2: shorten = capacity;
+        3: shorten = capacity - $urandom_range(capacity < BEAT_W ? capacity : BEAT_W, 1);
+        4: shorten = capacity - BEAT_W * $urandom_range(capacity / BEAT_W, 0);
+        default: shorten = $urandom_range(capacity, 0);
+      endcase
+      frame_kinds[kind]++;
+      if (capacity - shorten > BEAT_W) begin
+        frame_kinds[6]++;
+      end
+
+      add_frame(profile, length, shorten, $urandom_range(9, 0) == 0, $urandom_range(9, 0) == 0,
+                $urandom_range(2, 0) == 0 ? 0 : $urandom_range(4, 1), next_tag);
+    endfunction
+
+    // Every irregular profile between two frames of a regular one of another memory, with no slot
+    // between them: a shortened frame and, where m_s allows it, one with N <= m_s. No decision is
+    // flipped, so each of these frames must have zero syndrome weight.
+    static function automatic int unsigned data_length(profile_t profile);
+      int unsigned length = 32'(profile.modulus) - 1 + $urandom_range(40, 1);
+      return length < MIN_FRAME ? MIN_FRAME : length;
+    endfunction
+
+    static task automatic add_irregular_mix();
+      foreach (profiles[index]) begin
+        profile_t profile = profiles[index];
+        profile_t partners[$];
+        profile_t partner;
+        int unsigned memory = 32'(profile.modulus) - 1;
+        int unsigned length;
+        if (!is_irregular(profile)) begin
+          continue;
+        end
+        partners =
+            profiles.find(other) with (!is_irregular(other) && other.modulus != profile.modulus);
+        if (partners.size() == 0) begin
+          fail($sformatf("no regular profile with a memory other than %0d", memory));
+          continue;
+        end
+        partner = partners[$urandom_range(partners.size()-1, 0)];
+        while (slot_queue.size() > QUEUE_LIMIT) begin
+          @(posedge clk);
+        end
+
+        next_tag++;
+        add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
+        length = data_length(profile);
+        next_tag++;
+        add_frame(profile, length, $urandom_range(
+                  (length - memory) * info_bits_of(profile.ksel) - 1, 1), 1'b0, 1'b0, 0, next_tag);
+        if (memory >= MIN_FRAME) begin
+          next_tag++;
+          add_frame(profile, $urandom_range(memory, MIN_FRAME), 0, 1'b0, 1'b0, 0, next_tag);
+        end
+        next_tag++;
+        add_frame(partner, data_length(partner), 0, 1'b0, 1'b0, 0, next_tag);
+      end
+    endtask
+
+    static function automatic int unsigned random_ready();
+      unique case ($urandom_range(
+          4, 0
+      ))
+        0, 1: return 100;
+        2: return 70;
+        3: return 30;
+        default: return 5;
+      endcase
+    endfunction
+
+    static task automatic clear_counts();
+      expected_beats.delete();
+      expected_soft.delete();
+      slot_queue.delete();
+      expected_frames = 0;
+      expected_uncorrectable = 0;
+      expected_invalid = 0;
+      expected_early = 0;
+      expected_missing = 0;
+      expected_ones = 0;
+      expected_zeros = 0;
+      expected_skipped = 0;
+      neighbour_valid = 1'b0;
+      seen_frames = 0;
+      seen_uncorrectable = 0;
+      seen_invalid = 0;
+      seen_early = 0;
+      seen_missing = 0;
+      seen_ones = 0;
+      seen_zeros = 0;
+      seen_skipped = 0;
+      delivered_frames = 0;
+      delivered_invalid = 0;
+    endtask
+
+    static task automatic run_frames(int unsigned frames, bit mix);
+      longint start = cycle;
+      modes_running = 1'b1;
+      if (mix) begin
+        add_irregular_mix();
+      end
+      for (int unsigned frame = 0; frame < frames; frame++) begin
+        while (slot_queue.size() > QUEUE_LIMIT) begin
+          @(posedge clk);
+        end
+        add_random_frame();
+      end
+      while (slot_queue.size() != 0 || expected_beats.size() != 0 || expected_soft.size() != 0) begin
+        @(posedge clk);
+        if (cycle - start > 64'(TIMEOUT_CYCLES)) begin
+          $fatal(1, "timeout with %0d slots, %0d beats and %0d soft beats outstanding",
+                 slot_queue.size(), expected_beats.size(), expected_soft.size());
+        end
+      end
+      modes_running = 1'b0;
+      ready_percent = 100;
+      soft_ready_percent = 100;
+      repeat (20) @(posedge clk);
+    endtask
+
+    static task automatic compare_counts(string name, longint seen, longint expected);
+      $display("%s: %0d", name, seen);
+      if (seen != expected) begin
+        fail($sformatf("%s counted %0d, expected %0d", name, seen, expected));
+      end
+    endtask
+
+    // Absent entries of every kind, and the irregular frames that the runs must have sent
+    static task automatic check_irregular_cover();
+      int unsigned absent_current = 0;
+      int unsigned absent_parity = 0;
+      bit long_memory = 1'b0;
+      foreach (profiles[index]) begin
+        profile_t profile = profiles[index];
+        if (!is_irregular(profile)) begin
+          continue;
+        end
+        long_memory |= 32'(profile.modulus) - 1 >= MIN_FRAME;
+        for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
+          for (int unsigned row = 0; row < ROWS; row++) begin
+            if (!entry_present(profile.rotation[row][column])) begin
+              absent_current += profile.delay[row][column] == '0;
+              absent_parity += is_parity(profile.ksel, column);
+            end
+          end
+        end
+      end
+      $display("absent entries of delay 0 %0d, in parity columns %0d", absent_current,
+               absent_parity);
+      $display("irregular frames %0d, unflipped %0d, shortened %0d, N <= m_s %0d",
+               irregular_frames, irregular_clean, irregular_shortened, irregular_no_data);
+      $display("frames next to the other kind with another memory %0d", mixed_neighbours);
+      if (absent_current == 0 || absent_parity == 0) begin
+        fail("no absent entry of delay 0 or no absent entry in a parity column");
+      end
+      if (irregular_clean == 0 || irregular_shortened == 0 || mixed_neighbours == 0 ||
+          (long_memory && irregular_no_data == 0)) begin
+        fail("an irregular frame kind was not sent");
+      end
+    endtask
+
+    static task automatic check_counts();
+      compare_counts("frames", seen_frames, expected_frames);
+      compare_counts("uncorrectable", seen_uncorrectable, expected_uncorrectable);
+      compare_counts("invalid", seen_invalid, expected_invalid);
+      compare_counts("early", seen_early, expected_early);
+      compare_counts("missing", seen_missing, expected_missing);
+      compare_counts("corrected ones", seen_ones, expected_ones);
+      compare_counts("corrected zeros", seen_zeros, expected_zeros);
+      compare_counts("skipped stages", seen_skipped, expected_skipped);
+    endtask
+  endclass
+
+  function automatic slot_bits_t random_bits();
+    slot_bits_t bits;
+    for (int unsigned index = 0; index < SLOT_SYMBOLS; index++) begin
+      bits[index] = 1'($urandom_range(1, 0));
+    end
+    return bits;
+  endfunction
+
+  function automatic frame_record_t random_record();
+    logic [$bits(frame_record_t)+31:0] bits;
+    for (int unsigned index = 0; index < $bits(frame_record_t); index += 32) begin
+      bits[index+:32] = $urandom;
+    end
+    return frame_record_t'(bits[$bits(frame_record_t)-1:0]);
+  endfunction
+
+  // Posteriors in -127..127 with the sign of the hard decision: full magnitude, small values,
+  // values next to a step of every SHIFT, and uniform ones
+  function automatic posterior_slot_t posterior_of(slot_bits_t hard);
+    posterior_slot_t posterior;
+    for (int unsigned symbol = 0; symbol < SLOT_SYMBOLS; symbol++) begin
+      logic [31:0] roll = $urandom;
+      int magnitude;
+      unique case (roll[2:0])
+        0: magnitude = POST_MAX;
+        1, 2: magnitude = int'(roll[7:4]);
+        3:
+        magnitude = (int'(roll[10:8]) + 1) * 2 ** (int'(roll[13:11]) % (MAX_SOFT_SHIFT + 1)) +
+            int'(roll[15:14]) % 3 - 1;
+        default: magnitude = int'(roll[22:16]);
+      endcase
+      if (magnitude > POST_MAX) begin
+        magnitude = POST_MAX;
+      end
+      if (hard[symbol] && magnitude == 0) begin
+        magnitude = 1;
+      end
+      posterior[symbol] = POST_W'(hard[symbol] ? -magnitude : magnitude);
+    end
+    return posterior;
+  endfunction
+
+  // Soft value and reliability of the specification, from the posterior as a signed number
+  function automatic int reliability_of(posterior_t posterior, int unsigned shift);
+    int value = int'($signed(posterior));
+    int level = (value < 0 ? -value : value) / (2 ** shift);
+    return level > int'(RELIABILITY_MAX) ? int'(RELIABILITY_MAX) : level;
+  endfunction
+
+  // ECC flags of a slot, each set with a chance of one in `odds`
+  function automatic ecc_flags_t random_flags(int unsigned odds);
+    ecc_flags_t flags;
+    flags.corrected = $urandom_range(odds - 1, 0) == 0;
+    flags.uncorrectable = $urandom_range(odds - 1, 0) == 0;
+    return flags;
+  endfunction
+
+  // Empty slots and error markers carry stray flags, which no frame may take
+  function automatic chain_slot_t empty_slot();
+    chain_slot_t slot;
+    slot.tag = '0;
+    slot.record_valid = 1'b0;
+    slot.record = random_record();
+    slot.posterior = posterior_of(random_bits());
+    slot.channel = random_bits();
+    slot.ecc = random_flags(4);
+    return slot;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
   endfunction
 
   initial begin
@@ -1101,8 +1215,8 @@ module tb_back
       repeat ($urandom_range(3000, 500)) @(posedge clk);
       if (modes_running) begin
         mode++;
-        ready_percent = random_ready();
-        soft_ready_percent = random_ready();
+        ready_percent = back_test::random_ready();
+        soft_ready_percent = back_test::random_ready();
         if (mode % 6 == 0) begin
           ready_percent = 0;
           soft_ready_percent = $urandom_range(1, 0) == 0 ? 100 : 70;
@@ -1114,107 +1228,6 @@ module tb_back
       end
     end
   end
-
-  task automatic clear_counts();
-    expected_beats.delete();
-    expected_soft.delete();
-    slot_queue.delete();
-    expected_frames = 0;
-    expected_uncorrectable = 0;
-    expected_invalid = 0;
-    expected_early = 0;
-    expected_missing = 0;
-    expected_ones = 0;
-    expected_zeros = 0;
-    expected_skipped = 0;
-    neighbour_valid = 1'b0;
-    seen_frames = 0;
-    seen_uncorrectable = 0;
-    seen_invalid = 0;
-    seen_early = 0;
-    seen_missing = 0;
-    seen_ones = 0;
-    seen_zeros = 0;
-    seen_skipped = 0;
-    delivered_frames = 0;
-    delivered_invalid = 0;
-  endtask
-
-  task automatic run_frames(int unsigned frames, bit mix);
-    longint start = cycle;
-    modes_running = 1'b1;
-    if (mix) begin
-      add_irregular_mix();
-    end
-    for (int unsigned frame = 0; frame < frames; frame++) begin
-      while (slot_queue.size() > QUEUE_LIMIT) begin
-        @(posedge clk);
-      end
-      add_random_frame();
-    end
-    while (slot_queue.size() != 0 || expected_beats.size() != 0 || expected_soft.size() != 0) begin
-      @(posedge clk);
-      if (cycle - start > 64'(TIMEOUT_CYCLES)) begin
-        $fatal(1, "timeout with %0d slots, %0d beats and %0d soft beats outstanding",
-               slot_queue.size(), expected_beats.size(), expected_soft.size());
-      end
-    end
-    modes_running = 1'b0;
-    ready_percent = 100;
-    soft_ready_percent = 100;
-    repeat (20) @(posedge clk);
-  endtask
-
-  task automatic compare_counts(string name, longint seen, longint expected);
-    $display("%s: %0d", name, seen);
-    if (seen != expected) begin
-      fail($sformatf("%s counted %0d, expected %0d", name, seen, expected));
-    end
-  endtask
-
-  // Absent entries of every kind, and the irregular frames that the runs must have sent
-  task automatic check_irregular_cover();
-    int unsigned absent_current = 0;
-    int unsigned absent_parity = 0;
-    bit long_memory = 1'b0;
-    foreach (profiles[index]) begin
-      profile_t profile = profiles[index];
-      if (!is_irregular(profile)) begin
-        continue;
-      end
-      long_memory |= 32'(profile.modulus) - 1 >= MIN_FRAME;
-      for (int unsigned column = 0; column < columns_of(profile.ksel); column++) begin
-        for (int unsigned row = 0; row < ROWS; row++) begin
-          if (!entry_present(profile.rotation[row][column])) begin
-            absent_current += profile.delay[row][column] == '0;
-            absent_parity += is_parity(profile.ksel, column);
-          end
-        end
-      end
-    end
-    $display("absent entries of delay 0 %0d, in parity columns %0d", absent_current, absent_parity);
-    $display("irregular frames %0d, unflipped %0d, shortened %0d, N <= m_s %0d", irregular_frames,
-             irregular_clean, irregular_shortened, irregular_no_data);
-    $display("frames next to the other kind with another memory %0d", mixed_neighbours);
-    if (absent_current == 0 || absent_parity == 0) begin
-      fail("no absent entry of delay 0 or no absent entry in a parity column");
-    end
-    if (irregular_clean == 0 || irregular_shortened == 0 || mixed_neighbours == 0 ||
-        (long_memory && irregular_no_data == 0)) begin
-      fail("an irregular frame kind was not sent");
-    end
-  endtask
-
-  task automatic check_counts();
-    compare_counts("frames", seen_frames, expected_frames);
-    compare_counts("uncorrectable", seen_uncorrectable, expected_uncorrectable);
-    compare_counts("invalid", seen_invalid, expected_invalid);
-    compare_counts("early", seen_early, expected_early);
-    compare_counts("missing", seen_missing, expected_missing);
-    compare_counts("corrected ones", seen_ones, expected_ones);
-    compare_counts("corrected zeros", seen_zeros, expected_zeros);
-    compare_counts("skipped stages", seen_skipped, expected_skipped);
-  endtask
 
   initial begin
     string list;
@@ -1258,15 +1271,15 @@ module tb_back
     for (int kind = 0; kind < KSELS; kind++) begin
       if (ksel_supported(ksel_e'(kind))) begin
         for (int unsigned copy = 0; copy < PROFILES_PER_K; copy++) begin
-          profile = random_profile(
+          profile = back_test::random_profile(
               ksel_e'(kind), copy == 0 ? MAX_MODULUS : $urandom_range(MAX_MODULUS, MIN_MODULUS));
-          if (broken_rule(profile) != 0) begin
-            $fatal(1, "random profile breaks rule %0d", broken_rule(profile));
+          if (back_test::broken_rule(profile) != 0) begin
+            $fatal(1, "random profile breaks rule %0d", back_test::broken_rule(profile));
           end
           profiles.push_back(profile);
         end
         for (int unsigned copy = 0; copy < IRREGULAR_PER_K; copy++) begin
-          profile = irregular_profile(
+          profile = back_test::irregular_profile(
               ksel_e'(kind), copy == 0 ? MAX_MODULUS : $urandom_range(MAX_MODULUS, MIN_MODULUS));
           profiles.push_back(profile);
         end
@@ -1285,13 +1298,13 @@ module tb_back
           path = path.substr(0, path.len() - 2);
         end
         if (path.len() != 0) begin
-          if (!read_profile(path, profile)) begin
+          if (!back_test::read_profile(path, profile)) begin
             $fatal(1, "%s: disabled or not for this build", path);
-          end else if (broken_rule(profile) != 0) begin
-            $fatal(1, "%s breaks rule %0d", path, broken_rule(profile));
+          end else if (back_test::broken_rule(profile) != 0) begin
+            $fatal(1, "%s breaks rule %0d", path, back_test::broken_rule(profile));
           end
           $display("%s: K = %0d, M = %0d%s", path, columns_of(profile.ksel), profile.modulus,
-                   is_irregular(profile) ? ", irregular" : "");
+                   back_test::is_irregular(profile) ? ", irregular" : "");
           profiles.push_back(profile);
         end
       end
@@ -1300,33 +1313,33 @@ module tb_back
 
     // First run
     rst_n = 1'b0;
-    clear_counts();
+    back_test::clear_counts();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    run_frames(FIRST_FRAMES, 1'b1);
-    check_counts();
+    back_test::run_frames(FIRST_FRAMES, 1'b1);
+    back_test::check_counts();
 
     // Reset with beats waiting, soft_out ahead of dec_out and a frame half through the units
     ready_percent = 0;
     soft_ready_percent = 100;
     for (int unsigned frame = 0; frame < 4; frame++) begin
-      add_random_frame();
+      back_test::add_random_frame();
     end
     while (!dec_out_tvalid || slot_queue.size() == 0 || (SOFT_EN && soft_taken < hard_taken + 2)) begin
       if (slot_queue.size() < QUEUE_LIMIT / 4) begin
-        add_random_frame();
+        back_test::add_random_frame();
       end
       @(posedge clk);
     end
     rst_n <= 1'b0;
     repeat ($urandom_range(4, 1)) @(posedge clk);
-    clear_counts();
+    back_test::clear_counts();
     ready_percent = 100;
     rst_n <= 1'b1;
 
     // Second run
-    run_frames(SECOND_FRAMES, 1'b0);
-    check_counts();
+    back_test::run_frames(SECOND_FRAMES, 1'b0);
+    back_test::check_counts();
 
     $display("%0d profiles, %0d latency checks, %0d cycles", profiles.size(), latency_checks,
              cycle);
@@ -1359,7 +1372,7 @@ module tb_back
     if (latency_checks == 0) begin
       fail("no tlast beat met the conditions of the latency check");
     end
-    check_irregular_cover();
+    back_test::check_irregular_cover();
     $display("frames with no ECC flag %0d, corrected %0d, uncorrectable %0d, both %0d",
              ecc_frames[0], ecc_frames[1], ecc_frames[2], ecc_frames[3]);
     foreach (ecc_frames[kind]) begin
