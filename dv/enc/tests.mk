@@ -15,7 +15,7 @@ ENC_PROFILES_FULL := $(filter-out $(ENC_PROFILES_LAYOUT),$(ENC_PROFILES))
 ENC_CHECKERS := $(filter-out $(shell cat $(CHECK_LIST)),rtl/check/hv_encoder_checker.sv \
   rtl/check/hv_encoder_binds.sv)
 ENC_SOURCES := $(MACRO_MODELS) -f $(PRIM_LIST) -f $(CHECK_LIST) -f dv/enc/tb_enc.f $(ENC_CHECKERS)
-ENC_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -O1
+ENC_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model
 
 ENC_VERILATOR_SEEDS := 1 2
 ENC_FRAMES := 120
