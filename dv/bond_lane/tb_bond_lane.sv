@@ -171,206 +171,395 @@ module tb_bond_lane;
   int unsigned owed_most[LANES];
   int unsigned owed_two_seen;
 
-  task automatic fail(string message);
-    errors++;
-    $error("cycle %0d: %s", cycle, message);
-  endtask
+  // The testbench's tasks and functions are static methods of a class, because Verilator compiles
+  // each of them once there, while it copies a module's task into every call. The checks of each
+  // cycle stay in the module, where Verilator orders their reads against the units' registers.
+  class lane_test;
+    static task automatic fail(string message);
+      errors++;
+      $error("cycle %0d: %s", cycle, message);
+    endtask
 
-  function automatic logic [LLR_SLOT_W-1:0] random_slot();
-    logic [LLR_SLOT_W-1:0] value;
-    for (int word = 0; word < (LLR_SLOT_W + 31) / 32; word++) begin
-      value = LLR_SLOT_W'({value, 32'($urandom())});
-    end
-    // Never zero, so that a pad is told from a lane slot
-    value[0] = 1'b1;
-    return value;
-  endfunction
-
-  function automatic bit in_range(int unsigned length);
-    return length >= MIN_FRAME && length <= MAX_FRAME;
-  endfunction
-
-  // Reference of one lane's framing, from the lane's slots as they were sent
-  function automatic lane_flags_t frame_lane(int lane, int unsigned length);
-    lane_flags_t flags;
-    slot_t slot;
-    slot_t zero;
-    bit ended;
-
-    flags = '0;
-    zero.data = '0;
-    if (!in_range(length)) begin
-      zero.last = 1'b1;
-      expected[lane].push_back(zero);
-      do begin
-        slot = stream[lane].pop_front();
-      end while (!slot.last);
-      return flags;
-    end
-
-    ended = 1'b0;
-    for (int unsigned index = 0; index < length; index++) begin
-      if (ended) begin
-        zero.last = index == length - 1;
-        expected[lane].push_back(zero);
-        continue;
+    static function automatic logic [LLR_SLOT_W-1:0] random_slot();
+      logic [LLR_SLOT_W-1:0] value;
+      for (int word = 0; word < (LLR_SLOT_W + 31) / 32; word++) begin
+        value = LLR_SLOT_W'({value, 32'($urandom())});
       end
-      slot = stream[lane].pop_front();
-      expected[lane].push_back('{data: slot.data, last: index == length - 1});
-      if (slot.last && index < length - 1) begin
-        ended = 1'b1;
-        flags.early = 1'b1;
-      end else if (!slot.last && index == length - 1) begin
-        flags.missing = 1'b1;
+      // Never zero, so that a pad is told from a lane slot
+      value[0] = 1'b1;
+      return value;
+    endfunction
+
+    static function automatic bit in_range(int unsigned length);
+      return length >= MIN_FRAME && length <= MAX_FRAME;
+    endfunction
+
+    // Reference of one lane's framing, from the lane's slots as they were sent
+    static function automatic lane_flags_t frame_lane(int lane, int unsigned length);
+      lane_flags_t flags;
+      slot_t slot;
+      slot_t zero;
+      bit ended;
+
+      flags = '0;
+      zero.data = '0;
+      if (!in_range(length)) begin
+        zero.last = 1'b1;
+        expected[lane].push_back(zero);
         do begin
           slot = stream[lane].pop_front();
         end while (!slot.last);
+        return flags;
       end
-    end
-    return flags;
-  endfunction
 
-  // Slots one lane sends for one pair
-  task automatic send_packet(int lane, int unsigned count, int unsigned last_at);
-    slot_t slot;
-    for (int unsigned index = 0; index < count; index++) begin
-      slot.data = random_slot();
-      slot.last = index == last_at;
-      to_send[lane].push_back(slot);
-      stream[lane].push_back(slot);
-    end
-  endtask
+      ended = 1'b0;
+      for (int unsigned index = 0; index < length; index++) begin
+        if (ended) begin
+          zero.last = index == length - 1;
+          expected[lane].push_back(zero);
+          continue;
+        end
+        slot = stream[lane].pop_front();
+        expected[lane].push_back('{data: slot.data, last: index == length - 1});
+        if (slot.last && index < length - 1) begin
+          ended = 1'b1;
+          flags.early = 1'b1;
+        end else if (!slot.last && index == length - 1) begin
+          flags.missing = 1'b1;
+          do begin
+            slot = stream[lane].pop_front();
+          end while (!slot.last);
+        end
+      end
+      return flags;
+    endfunction
 
-  task automatic send_lane(int lane, int unsigned length, framing_e framing, int unsigned extra);
-    if (!in_range(length)) begin
-      send_packet(lane, extra, extra - 1);
-    end else if (framing == FRAMING_EXACT) begin
-      send_packet(lane, length, length - 1);
-    end else if (framing == FRAMING_EARLY) begin
-      send_packet(lane, extra + 1, extra);
-    end else begin
-      send_packet(lane, length + extra, length + extra - 1);
-    end
-  endtask
+    // Slots one lane sends for one pair
+    static task automatic send_packet(int lane, int unsigned count, int unsigned last_at);
+      slot_t slot;
+      for (int unsigned index = 0; index < count; index++) begin
+        slot.data = random_slot();
+        slot.last = index == last_at;
+        to_send[lane].push_back(slot);
+        stream[lane].push_back(slot);
+      end
+    endtask
 
-  // A pair with the given framing on each lane; extra is the early tlast's slot, the slots after a
-  // missing tlast, or the packet of an N out of range
-  task automatic add_pair(int unsigned length, framing_e framing0, framing_e framing1,
-                          int unsigned extra0, int unsigned extra1, bit invalid);
-    pair_t pair;
+    static task automatic send_lane(int lane, int unsigned length, framing_e framing,
+                                    int unsigned extra);
+      if (!in_range(length)) begin
+        send_packet(lane, extra, extra - 1);
+      end else if (framing == FRAMING_EXACT) begin
+        send_packet(lane, length, length - 1);
+      end else if (framing == FRAMING_EARLY) begin
+        send_packet(lane, extra + 1, extra);
+      end else begin
+        send_packet(lane, length + extra, length + extra - 1);
+      end
+    endtask
 
-    send_lane(0, length, framing0, extra0);
-    send_lane(1, length, framing1, extra1);
-    pair.length = length;
-    pair.error  = invalid || !in_range(length);
-    pair.beats  = pair.error ? 1 : $urandom_range(3, 1);
-    for (int lane = 0; lane < LANES; lane++) begin
-      pair.flags[lane] = frame_lane(lane, length);
-      pair.status[lane] = {$urandom(), 16'($urandom())};
-      pair.status[lane][STATUS_DESC_INVALID_BIT] = pair.error;
-      pair.status[lane][STATUS_TLAST_EARLY_BIT] = 1'b0;
-      pair.status[lane][STATUS_TLAST_MISSING_BIT] = 1'b0;
-    end
-    pairs.push_back(pair);
-    to_describe.push_back(length);
-  endtask
+    // A pair with the given framing on each lane; extra is the early tlast's slot, the slots after
+    // a missing tlast, or the packet of an N out of range
+    static task automatic add_pair(int unsigned length, framing_e framing0, framing_e framing1,
+                                   int unsigned extra0, int unsigned extra1, bit invalid);
+      pair_t pair;
 
-  function automatic framing_e random_framing();
-    int unsigned draw = $urandom_range(99, 0);
-    if (draw < 50) return FRAMING_EXACT;
-    if (draw < 75) return FRAMING_EARLY;
-    return FRAMING_MISSING;
-  endfunction
+      send_lane(0, length, framing0, extra0);
+      send_lane(1, length, framing1, extra1);
+      pair.length = length;
+      pair.error  = invalid || !in_range(length);
+      pair.beats  = pair.error ? 1 : $urandom_range(3, 1);
+      for (int lane = 0; lane < LANES; lane++) begin
+        pair.flags[lane] = frame_lane(lane, length);
+        pair.status[lane] = {$urandom(), 16'($urandom())};
+        pair.status[lane][STATUS_DESC_INVALID_BIT] = pair.error;
+        pair.status[lane][STATUS_TLAST_EARLY_BIT] = 1'b0;
+        pair.status[lane][STATUS_TLAST_MISSING_BIT] = 1'b0;
+      end
+      pairs.push_back(pair);
+      to_describe.push_back(length);
+    endtask
 
-  function automatic int unsigned random_extra(int unsigned length, framing_e framing);
-    if (!in_range(length)) return $urandom_range(LONG_PACKET, 1);
-    if (framing == FRAMING_EARLY) return $urandom_range(length - 2, 0);
-    if (framing == FRAMING_MISSING)
-      return $urandom_range(1, 0) == 0 ? 1 : $urandom_range(LONG_PACKET, 2);
-    return 0;
-  endfunction
+    static function automatic framing_e random_framing();
+      int unsigned draw = $urandom_range(99, 0);
+      if (draw < 50) return FRAMING_EXACT;
+      if (draw < 75) return FRAMING_EARLY;
+      return FRAMING_MISSING;
+    endfunction
 
-  function automatic int unsigned random_length();
-    int unsigned draw = $urandom_range(99, 0);
-    if (draw < 4) return $urandom_range(MIN_FRAME - 1, 0);
-    if (draw < 8) return $urandom_range(2 ** FRAME_LEN_W - 1, MAX_FRAME + 1);
-    if (draw < 10) return MIN_FRAME;
-    if (draw < 80) return $urandom_range(64, MIN_FRAME);
-    return $urandom_range(300, 65);
-  endfunction
+    static function automatic int unsigned random_extra(int unsigned length, framing_e framing);
+      if (!in_range(length)) return $urandom_range(LONG_PACKET, 1);
+      if (framing == FRAMING_EARLY) return $urandom_range(length - 2, 0);
+      if (framing == FRAMING_MISSING)
+        return $urandom_range(1, 0) == 0 ? 1 : $urandom_range(LONG_PACKET, 2);
+      return 0;
+    endfunction
 
-  task automatic add_random_pair();
-    int unsigned length;
-    framing_e framing[LANES];
-    int unsigned extra[LANES];
+    static function automatic int unsigned random_length();
+      int unsigned draw = $urandom_range(99, 0);
+      if (draw < 4) return $urandom_range(MIN_FRAME - 1, 0);
+      if (draw < 8) return $urandom_range(2 ** FRAME_LEN_W - 1, MAX_FRAME + 1);
+      if (draw < 10) return MIN_FRAME;
+      if (draw < 80) return $urandom_range(64, MIN_FRAME);
+      return $urandom_range(300, 65);
+    endfunction
 
-    length = random_length();
-    for (int lane = 0; lane < LANES; lane++) begin
-      framing[lane] = random_framing();
-      extra[lane]   = random_extra(length, framing[lane]);
-    end
-    add_pair(length, framing[0], framing[1], extra[0], extra[1], $urandom_range(9, 0) == 0);
-  endtask
+    static task automatic add_random_pair();
+      int unsigned length;
+      framing_e framing[LANES];
+      int unsigned extra[LANES];
 
-  // Everything in flight is dropped with the units' reset
-  task automatic clear_traffic();
-    for (int lane = 0; lane < LANES; lane++) begin
-      to_send[lane].delete();
-      stream[lane].delete();
-      expected[lane].delete();
-      accepted[lane] = 0;
-      tready_seen_low[lane] = 1'b0;
-      stall_left[lane] = 0;
-      lane_start[lane] = 0;
-      lane_gap_percent[lane] = 0;
-      lane_stall_per_mille[lane] = 0;
-    end
-    to_describe.delete();
-    pairs.delete();
-    frames.delete();
-    described = 0;
-    passed = 0;
-    passed_lasts = 0;
-    started = 0;
-    frames_done = 0;
-    beat = 0;
-    first_accept = 0;
-    first_offer = 0;
-    first_pass = 0;
-    last_pass = 0;
-    desc_gap_percent = 0;
-    ready_percent = 100;
-    out_ready_percent = 100;
-    hold_out = 1'b0;
-    lone_ready = 1'b0;
-    split_ready = 1'b0;
-    skew_check = 1'b0;
-    frame_delay_max = 20;
-    error_delay_max = 4;
-    errors_ahead = 1'b0;
-    owed_most = '{default: 0};
-  endtask
+      length = random_length();
+      for (int lane = 0; lane < LANES; lane++) begin
+        framing[lane] = random_framing();
+        extra[lane]   = random_extra(length, framing[lane]);
+      end
+      add_pair(length, framing[0], framing[1], extra[0], extra[1], $urandom_range(9, 0) == 0);
+    endtask
 
-  task automatic reset_units(int unsigned reset_cycles);
-    rst_n <= 1'b0;
-    repeat (reset_cycles) @(posedge clk);
-    clear_traffic();
-    fault <= 1'b0;
-    rst_n <= 1'b1;
-    @(posedge clk);
-  endtask
+    // Everything in flight is dropped with the units' reset
+    static task automatic clear_traffic();
+      for (int lane = 0; lane < LANES; lane++) begin
+        to_send[lane].delete();
+        stream[lane].delete();
+        expected[lane].delete();
+        accepted[lane] = 0;
+        tready_seen_low[lane] = 1'b0;
+        stall_left[lane] = 0;
+        lane_start[lane] = 0;
+        lane_gap_percent[lane] = 0;
+        lane_stall_per_mille[lane] = 0;
+      end
+      to_describe.delete();
+      pairs.delete();
+      frames.delete();
+      described = 0;
+      passed = 0;
+      passed_lasts = 0;
+      started = 0;
+      frames_done = 0;
+      beat = 0;
+      first_accept = 0;
+      first_offer = 0;
+      first_pass = 0;
+      last_pass = 0;
+      desc_gap_percent = 0;
+      ready_percent = 100;
+      out_ready_percent = 100;
+      hold_out = 1'b0;
+      lone_ready = 1'b0;
+      split_ready = 1'b0;
+      skew_check = 1'b0;
+      frame_delay_max = 20;
+      error_delay_max = 4;
+      errors_ahead = 1'b0;
+      owed_most = '{default: 0};
+    endtask
+
+    static task automatic reset_units(int unsigned reset_cycles);
+      rst_n <= 1'b0;
+      repeat (reset_cycles) @(posedge clk);
+      clear_traffic();
+      fault <= 1'b0;
+      rst_n <= 1'b1;
+      @(posedge clk);
+    endtask
+
+    static task automatic wait_done(string phase);
+      while (!traffic_done()) @(posedge clk);
+      repeat (4) @(posedge clk);
+      if (instance_tvalid || dec_out_tvalid)
+        fail($sformatf("%s: traffic left after the end", phase));
+      $display("%s: %0d pairs, %0d slot pairs passed", phase, pairs.size(), passed);
+    endtask
+
+    // Phases
+    static task automatic latency_phase();
+      reset_units(3);
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+      lane_start[0] = cycle + 10;
+      lane_start[1] = cycle + 10;
+      wait_done("latency");
+      if (first_offer != first_accept + SHELL_LLR_LATENCY) begin
+        fail($sformatf(
+             "slot accepted in cycle %0d offered in cycle %0d, not %0d cycles later",
+             first_accept,
+             first_offer,
+             SHELL_LLR_LATENCY
+             ));
+      end
+    endtask
+
+    static task automatic rate_phase();
+      reset_units(2);
+      for (int unsigned pair = 0; pair < RATE_PAIRS; pair++) begin
+        add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+      end
+      lane_start[0] = cycle + 30;
+      lane_start[1] = cycle + 30;
+      wait_done("full rate");
+      if (last_pass - first_pass + 1 != RATE_PAIRS * SHORT_PAIR) begin
+        fail($sformatf(
+             "%0d slot pairs took %0d cycles", RATE_PAIRS * SHORT_PAIR, last_pass - first_pass + 1
+             ));
+      end
+    endtask
+
+    static task automatic skew_phase(int lead, int unsigned skew);
+      reset_units(2);
+      for (int unsigned pair = 0; pair < SKEW_PAIRS; pair++) begin
+        add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+      end
+      lane_start[lead] = cycle + 20;
+      lane_start[1-lead] = cycle + 20 + skew;
+      skew_check = 1'b1;
+      wait_done($sformatf("lane %0d ahead by %0d", lead, skew));
+      if (tready_seen_low[lead] != (skew > DESKEW_SLACK)) begin
+        fail($sformatf(
+             "lane %0d ahead by %0d %s tready low",
+             lead,
+             skew,
+             tready_seen_low[lead] ? "saw" : "never saw"
+             ));
+      end
+      if (tready_seen_low[1-lead]) fail($sformatf("lane %0d behind saw tready low", 1 - lead));
+    endtask
+
+    // Short pairs with dec_out held, until both framers wait with a full flag FIFO
+    static task automatic flag_fill_phase();
+      int unsigned waiting;
+
+      reset_units(2);
+      for (int unsigned pair = 0; pair < FLAG_FILL_PAIRS; pair++) begin
+        framing_e framing[LANES];
+        int unsigned extra[LANES];
+
+        for (int lane = 0; lane < LANES; lane++) begin
+          framing[lane] = random_framing();
+          extra[lane]   = random_extra(SHORT_PAIR, framing[lane]);
+        end
+        // The pair that waits ends on a lane slot on lane 0 and on a pad on lane 1
+        if (pair == FLAG_FIFO_DEPTH) begin
+          framing[0] = FRAMING_EXACT;
+          framing[1] = FRAMING_EARLY;
+          extra[1]   = 3;
+        end
+        add_pair(SHORT_PAIR, framing[0], framing[1], extra[0], extra[1], 1'b0);
+      end
+
+      hold_out = 1'b1;
+      while (passed == 0 || cycle - last_pass < STALL_CYCLES) @(posedge clk);
+      waiting = FLAG_FIFO_DEPTH * SHORT_PAIR + SHORT_PAIR - 1;
+      if (passed_lasts != FLAG_FIFO_DEPTH || passed != waiting) begin
+        fail($sformatf(
+             "framers stopped after %0d slot pairs and %0d pairs, not %0d and %0d",
+             passed,
+             passed_lasts,
+             waiting,
+             FLAG_FIFO_DEPTH
+             ));
+      end
+      if (flag_room != '0) fail("flag FIFOs not full while held");
+      hold_out = 1'b0;
+      out_ready_percent = 70;
+      wait_done("flag FIFOs full");
+    endtask
+
+    // After a fault the join follows lane 0's instance alone
+    static task automatic fault_phase();
+      reset_units(2);
+      fault <= 1'b1;
+      lone_ready = 1'b1;
+      for (int unsigned pair = 0; pair < 3; pair++) begin
+        add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 5, 1'b0);
+      end
+      wait_done("after a fault");
+    endtask
+
+    // Instances that disagree on tready get no slot pair, as long as no fault is flagged
+    static task automatic split_ready_phase();
+      reset_units(2);
+      split_ready = 1'b1;
+      for (int unsigned pair = 0; pair < 4; pair++) begin
+        add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b0);
+      end
+      wait_done("instances ready apart");
+    endtask
+
+    // N at and past both limits
+    static task automatic limits_phase();
+      reset_units(2);
+      add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_MISSING, MIN_FRAME - 2, 1, 1'b0);
+      add_pair(MIN_FRAME - 1, FRAMING_EXACT, FRAMING_EXACT, MIN_FRAME - 1, 1, 1'b0);
+      add_pair(MAX_FRAME + 1, FRAMING_EXACT, FRAMING_EXACT, 3, MAX_FRAME + 1, 1'b0);
+      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 2, 1'b0);
+      add_pair(2 ** FRAME_LEN_W - 1, FRAMING_EXACT, FRAMING_EXACT, 2, 1, 1'b0);
+      add_pair(MAX_FRAME, FRAMING_EARLY, FRAMING_EXACT, 100, 0, 1'b0);
+      add_pair(MIN_FRAME, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
+      wait_done("length limits");
+    endtask
+
+    // Random pairs, skew, gaps and readiness, with a reset in mid-traffic
+    static task automatic random_phase(int unsigned count, bit reset_midway);
+      reset_units($urandom_range(3, 1));
+      for (int unsigned pair = 0; pair < count; pair++) add_random_pair();
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_start[lane] = cycle + $urandom_range(80, 0);
+        lane_gap_percent[lane] = $urandom_range(50, 0);
+        lane_stall_per_mille[lane] = $urandom_range(4, 0);
+      end
+      desc_gap_percent = $urandom_range(60, 0);
+      ready_percent = $urandom_range(100, 50);
+      out_ready_percent = $urandom_range(100, 30);
+      frame_delay_max = $urandom_range(60, 1);
+      error_delay_max = $urandom_range(8, 0);
+      if (reset_midway) begin
+        while (passed_lasts < count / 2) @(posedge clk);
+        repeat ($urandom_range(20, 0)) @(posedge clk);
+        $display("reset with %0d pairs in flight", pairs.size() - frames_done);
+        return;
+      end
+      wait_done("random");
+    endtask
+
+    // Three error frames leave while one lane has sent nothing, so the status merge owes that lane
+    // three pairs, then pairs with framing errors on both lanes whose flags must be exact. The
+    // instances start a pair only once the previous pair's last slot has passed, so in the block a
+    // lane owes at most one pair, and only this instance model lets error frames run ahead.
+    static task automatic owed_phase(int lagging);
+      int leading = 1 - lagging;
+
+      reset_units(2);
+      errors_ahead = 1'b1;
+      error_delay_max = 0;
+      if (lagging == 0) begin
+        add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_EXACT, 4, 0, 1'b1);
+        add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 3, 1, 1'b0);
+        add_pair(SHORT_PAIR + 8, FRAMING_MISSING, FRAMING_EXACT, 2, 0, 1'b1);
+      end else begin
+        add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 4, 1'b1);
+        add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 3, 1'b0);
+        add_pair(SHORT_PAIR + 8, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b1);
+      end
+      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 9, 1, 1'b0);
+      add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+      add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_EARLY, 5, MIN_FRAME - 2, 1'b0);
+      lane_start[leading] = cycle + 5;
+      lane_start[lagging] = cycle + OWED_HOLD;
+      wait_done($sformatf("lane %0d behind three error frames", lagging));
+      $display("pairs owed at most: %0d on lane 0, %0d on lane 1", owed_most[0], owed_most[1]);
+      if (owed_most[lagging] < 2) fail($sformatf("lane %0d behind never owed two pairs", lagging));
+      if (dut_status.g_lane[0].owed_count_q != '0 || dut_status.g_lane[1].owed_count_q != '0) begin
+        fail("pairs still owed after the last pair");
+      end
+    endtask
+  endclass
 
   function automatic bit traffic_done();
     return to_send[0].size() == 0 && to_send[1].size() == 0 && expected[0].size() == 0
         && expected[1].size() == 0 && to_describe.size() == 0 && frames_done == pairs.size();
   endfunction
-
-  task automatic wait_done(string phase);
-    while (!traffic_done()) @(posedge clk);
-    repeat (4) @(posedge clk);
-    if (instance_tvalid || dec_out_tvalid) fail($sformatf("%s: traffic left after the end", phase));
-    $display("%s: %0d pairs, %0d slot pairs passed", phase, pairs.size(), passed);
-  endtask
 
   // The instances: take slot pairs, start each pair after the previous one's last slot, and put
   // out its frame a few cycles after its last slot, or after its start for an error frame
@@ -386,27 +575,27 @@ module tb_bond_lane;
     slot_t want;
     for (int lane = 0; lane < LANES; lane++) begin
       if (expected[lane].size() == 0) begin
-        fail($sformatf("lane %0d slot passed with none expected", lane));
+        lane_test::fail($sformatf("lane %0d slot passed with none expected", lane));
         continue;
       end
       want = expected[lane].pop_front();
       if (instance_tdata[lane] !== want.data) begin
-        fail($sformatf(
-             "lane %0d slot %0d of pair %0d differs%s",
-             lane,
-             passed,
-             passed_lasts,
-             want.data == '0 ? " (a pad was expected)" : ""
-             ));
+        lane_test::fail($sformatf(
+                        "lane %0d slot %0d of pair %0d differs%s",
+                        lane,
+                        passed,
+                        passed_lasts,
+                        want.data == '0 ? " (a pad was expected)" : ""
+                        ));
       end
       if (instance_tlast !== want.last) begin
-        fail($sformatf(
-             "lane %0d tlast %b where %b was expected, pair %0d",
-             lane,
-             instance_tlast,
-             want.last,
-             passed_lasts
-             ));
+        lane_test::fail($sformatf(
+                        "lane %0d tlast %b where %b was expected, pair %0d",
+                        lane,
+                        instance_tlast,
+                        want.last,
+                        passed_lasts
+                        ));
       end
     end
     if (passed == 0) first_pass = cycle;
@@ -454,8 +643,8 @@ module tb_bond_lane;
 
     pair = pairs[frames[0].pair];
     if (beat + 1 < pair.beats) begin
-      if (dec_out_tuser !== '0) fail("dec_out_tuser not zero on a beat without tlast");
-      if (events.written !== '0) fail("flags written on a beat without tlast");
+      if (dec_out_tuser !== '0) lane_test::fail("dec_out_tuser not zero on a beat without tlast");
+      if (events.written !== '0) lane_test::fail("flags written on a beat without tlast");
       beat++;
       return;
     end
@@ -468,13 +657,14 @@ module tb_bond_lane;
       if (want_written[lane] != '0) written_flags++;
     end
     if (dec_out_tuser !== want) begin
-      fail($sformatf("pair %0d: dec_out_tuser %h, expected %h", frames[0].pair, dec_out_tuser, want
-           ));
+      lane_test::fail($sformatf(
+                      "pair %0d: dec_out_tuser %h, expected %h", frames[0].pair, dec_out_tuser, want
+                      ));
     end
     if (events.written !== want_written) begin
-      fail($sformatf(
-           "pair %0d: flags written %b, expected %b", frames[0].pair, events.written, want_written
-           ));
+      lane_test::fail(
+          $sformatf(
+          "pair %0d: flags written %b, expected %b", frames[0].pair, events.written, want_written));
     end
     if (pair.error) begin
       error_frames++;
@@ -494,7 +684,7 @@ module tb_bond_lane;
       if (!llr_tready[lane]) begin
         if (llr_tvalid[lane]) tready_seen_low[lane] = 1'b1;
         if (ahead < int'(DESKEW_SLACK) + 1) begin
-          fail($sformatf("lane %0d held back at %0d slots ahead", lane, ahead));
+          lane_test::fail($sformatf("lane %0d held back at %0d slots ahead", lane, ahead));
         end
       end
     end
@@ -539,7 +729,7 @@ module tb_bond_lane;
         take_beat();
         last_progress = cycle;
       end else if (events.written !== '0) begin
-        fail("flags written without a transfer on dec_out");
+        lane_test::fail("flags written without a transfer on dec_out");
       end
 
       for (int lane = 0; lane < LANES; lane++) begin
@@ -606,187 +796,6 @@ module tb_bond_lane;
     dec_out_tready <= !hold_out && $urandom_range(99, 0) < out_ready_percent;
   end
 
-  // Phases
-  task automatic latency_phase();
-    reset_units(3);
-    add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
-    lane_start[0] = cycle + 10;
-    lane_start[1] = cycle + 10;
-    wait_done("latency");
-    if (first_offer != first_accept + SHELL_LLR_LATENCY) begin
-      fail($sformatf(
-           "slot accepted in cycle %0d offered in cycle %0d, not %0d cycles later",
-           first_accept,
-           first_offer,
-           SHELL_LLR_LATENCY
-           ));
-    end
-  endtask
-
-  task automatic rate_phase();
-    reset_units(2);
-    for (int unsigned pair = 0; pair < RATE_PAIRS; pair++) begin
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
-    end
-    lane_start[0] = cycle + 30;
-    lane_start[1] = cycle + 30;
-    wait_done("full rate");
-    if (last_pass - first_pass + 1 != RATE_PAIRS * SHORT_PAIR) begin
-      fail($sformatf(
-           "%0d slot pairs took %0d cycles", RATE_PAIRS * SHORT_PAIR, last_pass - first_pass + 1));
-    end
-  endtask
-
-  task automatic skew_phase(int lead, int unsigned skew);
-    reset_units(2);
-    for (int unsigned pair = 0; pair < SKEW_PAIRS; pair++) begin
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
-    end
-    lane_start[lead] = cycle + 20;
-    lane_start[1-lead] = cycle + 20 + skew;
-    skew_check = 1'b1;
-    wait_done($sformatf("lane %0d ahead by %0d", lead, skew));
-    if (tready_seen_low[lead] != (skew > DESKEW_SLACK)) begin
-      fail($sformatf(
-           "lane %0d ahead by %0d %s tready low",
-           lead,
-           skew,
-           tready_seen_low[lead] ? "saw" : "never saw"
-           ));
-    end
-    if (tready_seen_low[1-lead]) fail($sformatf("lane %0d behind saw tready low", 1 - lead));
-  endtask
-
-  // Short pairs with dec_out held, until both framers wait with a full flag FIFO
-  task automatic flag_fill_phase();
-    int unsigned waiting;
-
-    reset_units(2);
-    for (int unsigned pair = 0; pair < FLAG_FILL_PAIRS; pair++) begin
-      framing_e framing[LANES];
-      int unsigned extra[LANES];
-
-      for (int lane = 0; lane < LANES; lane++) begin
-        framing[lane] = random_framing();
-        extra[lane]   = random_extra(SHORT_PAIR, framing[lane]);
-      end
-      // The pair that waits ends on a lane slot on lane 0 and on a pad on lane 1
-      if (pair == FLAG_FIFO_DEPTH) begin
-        framing[0] = FRAMING_EXACT;
-        framing[1] = FRAMING_EARLY;
-        extra[1]   = 3;
-      end
-      add_pair(SHORT_PAIR, framing[0], framing[1], extra[0], extra[1], 1'b0);
-    end
-
-    hold_out = 1'b1;
-    while (passed == 0 || cycle - last_pass < STALL_CYCLES) @(posedge clk);
-    waiting = FLAG_FIFO_DEPTH * SHORT_PAIR + SHORT_PAIR - 1;
-    if (passed_lasts != FLAG_FIFO_DEPTH || passed != waiting) begin
-      fail($sformatf(
-           "framers stopped after %0d slot pairs and %0d pairs, not %0d and %0d",
-           passed,
-           passed_lasts,
-           waiting,
-           FLAG_FIFO_DEPTH
-           ));
-    end
-    if (flag_room != '0) fail("flag FIFOs not full while held");
-    hold_out = 1'b0;
-    out_ready_percent = 70;
-    wait_done("flag FIFOs full");
-  endtask
-
-  // After a fault the join follows lane 0's instance alone
-  task automatic fault_phase();
-    reset_units(2);
-    fault <= 1'b1;
-    lone_ready = 1'b1;
-    for (int unsigned pair = 0; pair < 3; pair++) begin
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 5, 1'b0);
-    end
-    wait_done("after a fault");
-  endtask
-
-  // Instances that disagree on tready get no slot pair, as long as no fault is flagged
-  task automatic split_ready_phase();
-    reset_units(2);
-    split_ready = 1'b1;
-    for (int unsigned pair = 0; pair < 4; pair++) begin
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b0);
-    end
-    wait_done("instances ready apart");
-  endtask
-
-  // N at and past both limits
-  task automatic limits_phase();
-    reset_units(2);
-    add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_MISSING, MIN_FRAME - 2, 1, 1'b0);
-    add_pair(MIN_FRAME - 1, FRAMING_EXACT, FRAMING_EXACT, MIN_FRAME - 1, 1, 1'b0);
-    add_pair(MAX_FRAME + 1, FRAMING_EXACT, FRAMING_EXACT, 3, MAX_FRAME + 1, 1'b0);
-    add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 2, 1'b0);
-    add_pair(2 ** FRAME_LEN_W - 1, FRAMING_EXACT, FRAMING_EXACT, 2, 1, 1'b0);
-    add_pair(MAX_FRAME, FRAMING_EARLY, FRAMING_EXACT, 100, 0, 1'b0);
-    add_pair(MIN_FRAME, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
-    wait_done("length limits");
-  endtask
-
-  // Random pairs, skew, gaps and readiness, with a reset in mid-traffic
-  task automatic random_phase(int unsigned count, bit interrupt);
-    reset_units($urandom_range(3, 1));
-    for (int unsigned pair = 0; pair < count; pair++) add_random_pair();
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_start[lane] = cycle + $urandom_range(80, 0);
-      lane_gap_percent[lane] = $urandom_range(50, 0);
-      lane_stall_per_mille[lane] = $urandom_range(4, 0);
-    end
-    desc_gap_percent = $urandom_range(60, 0);
-    ready_percent = $urandom_range(100, 50);
-    out_ready_percent = $urandom_range(100, 30);
-    frame_delay_max = $urandom_range(60, 1);
-    error_delay_max = $urandom_range(8, 0);
-    if (interrupt) begin
-      while (passed_lasts < count / 2) @(posedge clk);
-      repeat ($urandom_range(20, 0)) @(posedge clk);
-      $display("reset with %0d pairs in flight", pairs.size() - frames_done);
-      return;
-    end
-    wait_done("random");
-  endtask
-
-  // Three error frames leave while one lane has sent nothing, so the status merge owes that lane
-  // three pairs, then pairs with framing errors on both lanes whose flags must be exact. The
-  // instances start a pair only once the previous pair's last slot has passed, so in the block a
-  // lane owes at most one pair, and only this instance model lets error frames run ahead.
-  task automatic owed_phase(int lagging);
-    int leading = 1 - lagging;
-
-    reset_units(2);
-    errors_ahead = 1'b1;
-    error_delay_max = 0;
-    if (lagging == 0) begin
-      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_EXACT, 4, 0, 1'b1);
-      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 3, 1, 1'b0);
-      add_pair(SHORT_PAIR + 8, FRAMING_MISSING, FRAMING_EXACT, 2, 0, 1'b1);
-    end else begin
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 4, 1'b1);
-      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 3, 1'b0);
-      add_pair(SHORT_PAIR + 8, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b1);
-    end
-    add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 9, 1, 1'b0);
-    add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
-    add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
-    add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_EARLY, 5, MIN_FRAME - 2, 1'b0);
-    lane_start[leading] = cycle + 5;
-    lane_start[lagging] = cycle + OWED_HOLD;
-    wait_done($sformatf("lane %0d behind three error frames", lagging));
-    $display("pairs owed at most: %0d on lane 0, %0d on lane 1", owed_most[0], owed_most[1]);
-    if (owed_most[lagging] < 2) fail($sformatf("lane %0d behind never owed two pairs", lagging));
-    if (dut_status.g_lane[0].owed_count_q != '0 || dut_status.g_lane[1].owed_count_q != '0) begin
-      fail("pairs still owed after the last pair");
-    end
-  endtask
-
   int unsigned random_pairs;
 
   initial begin
@@ -807,30 +816,30 @@ module tb_bond_lane;
     dec_out_tlast = 1'b0;
     dec_out_tready = 1'b0;
     lane_tuser = '0;
-    clear_traffic();
+    lane_test::clear_traffic();
     if (!$value$plusargs("pairs=%d", random_pairs)) random_pairs = RANDOM_PAIRS;
 
-    latency_phase();
-    rate_phase();
-    skew_phase(0, DESKEW_SLACK);
-    skew_phase(0, DESKEW_SLACK + 1);
-    skew_phase(1, DESKEW_SLACK);
-    skew_phase(1, DESKEW_SLACK + 1);
-    flag_fill_phase();
-    fault_phase();
-    split_ready_phase();
-    limits_phase();
-    random_phase(random_pairs, 1'b1);
-    random_phase(random_pairs, 1'b0);
-    owed_phase(1);
-    owed_phase(0);
+    lane_test::latency_phase();
+    lane_test::rate_phase();
+    lane_test::skew_phase(0, DESKEW_SLACK);
+    lane_test::skew_phase(0, DESKEW_SLACK + 1);
+    lane_test::skew_phase(1, DESKEW_SLACK);
+    lane_test::skew_phase(1, DESKEW_SLACK + 1);
+    lane_test::flag_fill_phase();
+    lane_test::fault_phase();
+    lane_test::split_ready_phase();
+    lane_test::limits_phase();
+    lane_test::random_phase(random_pairs, 1'b1);
+    lane_test::random_phase(random_pairs, 1'b0);
+    lane_test::owed_phase(1);
+    lane_test::owed_phase(0);
 
     $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
              written_flags, error_frames, owed_frames, error_flags_dropped);
-    if (flag_full_seen != 3) fail("a flag FIFO never filled");
-    if (owed_frames == 0) fail("no error frame came before its pair's flags");
-    if (error_flags_dropped == 0) fail("no error frame dropped framing flags");
-    if (owed_two_seen != 3) fail("the status merge never owed two pairs on each lane");
+    if (flag_full_seen != 3) lane_test::fail("a flag FIFO never filled");
+    if (owed_frames == 0) lane_test::fail("no error frame came before its pair's flags");
+    if (error_flags_dropped == 0) lane_test::fail("no error frame dropped framing flags");
+    if (owed_two_seen != 3) lane_test::fail("the status merge never owed two pairs on each lane");
     if (errors == 0) begin
       $display("PASS");
       $finish;
