@@ -145,6 +145,35 @@ shell's units also have unit tests of their own (`dv/bond_shell`,
 `dv/bond_lane`, `dv/bond_top`), which run in Verilator with coverage and in the
 simulator.
 
+The unit tests' Verilator models are compiled without optimization, because
+their runs take seconds. Verilator copies a module's task or function into
+every call of it, and this had made most of the C++ of these models the
+testbench's own (38.6 MB of 40.4 MB for the lanes' full build). The unit
+testbenches therefore hold their tasks and functions as static methods of a
+class, which Verilator compiles once. Two kinds stay in the module: those that
+a clocked `always` block without waits calls, because Verilator orders their
+reads against the units' registers only there, and the register file's tests
+that force a counter, because Verilator takes no `force` of a register from a
+class. The runs check the same cases and reach the same line and branch
+coverage. A Verilator run draws other random values for the same seed in the
+lanes', shell and back-end tests, though, because the copied tasks' variables,
+which took random initial values at start-up, are gone. The encoder's model
+had compiled all of its code at `-O1` through a flag of its own, which is gone
+too. The C++ of each model (`make build/<unit>/<build>/V<top>`):
+
+| model | C++ before | C++ after |
+|---|---|---|
+| regs, full and layout | 33.2 and 32.3 MB | 6.3 MB each |
+| back, full and layout | 22.6 and 28.7 MB | 13.1 and 8.4 MB |
+| sched, full and layout | 9.8 and 8.1 MB | 2.0 and 2.3 MB |
+| bond_lane, full and layout | 40.4 and 10.4 MB | 1.7 and 1.1 MB |
+| bond_shell, with and without statistics | 22.8 and 21.2 MB | 0.7 and 0.6 MB |
+| arith, enc, bond_top, prim_fifo | unchanged, design code | |
+
+Every Verilator model compiles the same run-time library of Verilator, so
+the C++ compiler runs through ccache, with its cache in `build/ccache`, and
+compiles each of those files once per set of flags.
+
 The Verilator lint of a shipped build needs several gigabytes and most of its
 time goes into the twelve stages, which it flattens, so at most two such lints
 run at once (`HEAVY_SLOTS`). A lint builds no model, so it runs with
