@@ -13,13 +13,15 @@ $(addprefix mutant-,$(MUTANT_ROWS)): mutant-%:
 	@mkdir -p $(MUTANT_DIR)
 	+@dv/mutants/run.sh --row $(MUTANT_TABLE) $* > $(MUTANT_DIR)/m$*.result
 
+# A row whose target fails still gets its line in the summary, which then fails
 mutants:
 	@rm -f $(MUTANT_DIR)/*.result
-	@$(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix mutant-,$(MUTANT_ROWS))
-	@dv/mutants/run.sh --summary $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/m$(row).result)
+	@status=0; $(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix mutant-,$(MUTANT_ROWS)) || status=$$?; \
+	  dv/mutants/run.sh --summary $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/m$(row).result) && exit $$status
 
 # Planted faults: each shows that a check fires where it should; not part of CI
 PLANTED := $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/planted.tsv)
 .PHONY: $(addprefix planted-,$(PLANTED))
 $(addprefix planted-,$(PLANTED)): planted-%:
 	+dv/mutants/plant.sh dv/mutants/planted.tsv $* $(PARALLEL)
+

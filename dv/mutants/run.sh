@@ -3,7 +3,8 @@
 #
 # usage: dv/mutants/run.sh --rows TABLE UNIT... | --row TABLE NUMBER | --summary RESULT...
 # A mutant is killed when its test fails after the mutated design has passed slang lint. A mutant
-# that does not lint, or whose test runs out of wall-clock time, is not killed. Each row is a make
+# that does not lint, whose line is gone, or whose test runs out of wall-clock time, is ended by a
+# signal or has no make target, is not killed, and the summary fails on it. Each row is a make
 # target of its own (mutants.mk), so make decides how many run at once.
 set -uo pipefail
 
@@ -43,8 +44,13 @@ run_row() {
 
   timeout "$time_limit" make -C "$copy" --no-print-directory "$test" > "$copy/mutant-test.log" 2>&1
   status=$?
+  # A test stopped by the memory limit, or one whose target is missing, has checked nothing
   if ((status == 124)); then
     echo "m$row $unit $file:$found: wall-clock time-out, not a kill"
+  elif ((status != 0)) && grep -qE '^bash: line [0-9]+: +[0-9]+ Killed|\] (Killed|Error 137)$' "$copy/mutant-test.log"; then
+    echo "m$row $unit $file:$found: test ended by a signal, not a kill"
+  elif ((status != 0)) && grep -q 'No rule to make target' "$copy/mutant-test.log"; then
+    echo "m$row $unit $file:$found: no make target $test, not a kill"
   elif ((status != 0)); then
     echo "m$row $unit $file:$found: killed by $test"
     rm -rf "$copy"
@@ -63,18 +69,32 @@ if [[ "${1:-}" == --row ]]; then
 fi
 
 # The summary of the rows' results: --summary RESULT...
+# It passes only when every row given was killed or survived with a waiver, and at most two were
+# waived. A missing or empty result, or a line without a known verdict, fails it.
 if [[ "${1:-}" == --summary ]]; then
   shift
-  cat "$@" > "$work/results.txt"
+  rows=$#
+  mkdir -p "$work"
+  for result in "$@"; do
+    if [[ -s "$result" ]]; then
+      cat "$result"
+    else
+      echo "$(basename "$result" .result): no result"
+    fi
+  done > "$work/results.txt"
   killed=$(grep -c ': killed by' "$work/results.txt")
   survived=$(grep -c ': SURVIVED' "$work/results.txt")
   waived=$(grep -c ': survived, waived' "$work/results.txt")
   unbuilt=$(grep -c ': does not build' "$work/results.txt")
   gone=$(grep -c ': line gone' "$work/results.txt")
   timed_out=$(grep -c ': wall-clock time-out' "$work/results.txt")
+  not_run=$(grep -cE ': (test ended by a signal|no make target)' "$work/results.txt")
+  lines=$(wc -l < "$work/results.txt")
+  unread=$((lines - killed - survived - waived - unbuilt - gone - timed_out - not_run))
   cat "$work/results.txt"
-  echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt unbuilt, $gone gone, $timed_out timed out"
-  ((survived == 0 && timed_out == 0 && waived <= 2 && killed + waived > 0))
+  echo "mutants: $rows rows, $killed killed, $survived survived, $waived waived, $unbuilt unbuilt," \
+    "$gone gone, $timed_out timed out, $not_run not run, $unread without a verdict"
+  ((rows > 0 && lines == rows && killed + waived == rows && waived <= 2))
   exit
 fi
 
