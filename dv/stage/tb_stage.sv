@@ -1503,6 +1503,14 @@ module tb_stage;
     return found;
   endfunction
 
+  // +stop_at_error ends a run at its first error, for the mutant runs
+  initial begin
+    if ($test$plusargs("stop_at_error")) begin
+      wait (errors != 0);
+      $fatal(1, "stopped at the first error");
+    end
+  end
+
   initial begin
     longint seed;
     int cycles;
