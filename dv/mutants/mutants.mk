@@ -25,3 +25,23 @@ PLANTED := $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/planted.tsv)
 $(addprefix planted-,$(PLANTED)): planted-%:
 	+dv/mutants/plant.sh dv/mutants/planted.tsv $* $(PARALLEL)
 
+# Stage runs in the simulator at the layout size, for the stage rows. The full-size stage testbench
+# takes minutes and close to 3 GB to compile in the simulator, once for every row. These runs stop
+# at the testbench's first error as well as at the first failed assertion. They are not part of
+# test-stage, and test-stage-sim-layout runs them on the design.
+stage_sim_layout_command = $(call sim_run,$(call STAGE_SOURCES,layout) -sv_lib $(STAGE_DPI_LIBRARY) \
+  +seed=$(1) $(2) +stop_at_error $(STAGE_RUN_ARGS),tb_stage,$(1))
+
+# $(call stage_sim_layout,RUN,SEED,PLUSARGS)
+define stage_sim_layout
+test-stage-sim-layout: run-stage-sim-layout-$(1)
+.PHONY: run-stage-sim-layout-$(1)
+run-stage-sim-layout-$(1): $(STAGE_DIR)/profiles.txt $(STAGE_DPI_LIBRARY).so
+	@start=$$$$(date +%s); $$(call expect_pass,$$(call stage_sim_layout_command,$(2),$(3)),$(STAGE_DIR)/sim-layout-$(1).log); \
+	  echo "passed  stage sim-layout-$(1) ($$$$(($$$$(date +%s) - start)) s)"
+endef
+
+.PHONY: test-stage-sim-layout
+$(eval $(call stage_sim_layout,3,3,+short))
+$(eval $(call stage_sim_layout,ecc-double,10,+ecc=double))
+$(eval $(call stage_sim_layout,gate,13,+short +gate))
