@@ -3,13 +3,16 @@
 #
 # usage: dv/mutants/run.sh --rows TABLE UNIT... | --row TABLE NUMBER | --summary RESULT...
 # A mutant is killed when its test fails after the mutated design has passed slang lint. A mutant
-# that does not lint, whose line is gone, or whose test runs out of wall-clock time, is ended by a
-# signal or has no make target, is not killed, and the summary fails on it. Each row is a make
-# target of its own (mutants.mk), so make decides how many run at once.
+# that does not lint or whose line is gone is not killed, and neither is one whose test runs out of
+# wall-clock time, is ended by a signal or lacks its make target or a command. The summary fails on
+# all of these. Each row is a make target of its own (mutants.mk), so make decides how many run at
+# once.
 set -uo pipefail
 
 work=build/mutants
 time_limit=${MUTANT_TIME_LIMIT:-1800}
+signalled='^bash: line [0-9]+: +[0-9]+ Killed|\] (Killed|Error 137)$'
+not_found=': command not found$|\] Error 127$'
 
 # One row: prints "mN unit file:line: verdict"
 run_row() {
@@ -44,13 +47,15 @@ run_row() {
 
   timeout "$time_limit" make -C "$copy" --no-print-directory "$test" > "$copy/mutant-test.log" 2>&1
   status=$?
-  # A test stopped by the memory limit, or one whose target is missing, has checked nothing
+  # A test stopped by the memory limit, or one whose target or tool is missing, has checked nothing
   if ((status == 124)); then
     echo "m$row $unit $file:$found: wall-clock time-out, not a kill"
-  elif ((status != 0)) && grep -qE '^bash: line [0-9]+: +[0-9]+ Killed|\] (Killed|Error 137)$' "$copy/mutant-test.log"; then
+  elif ((status != 0)) && grep -qE "$signalled" "$copy/mutant-test.log"; then
     echo "m$row $unit $file:$found: test ended by a signal, not a kill"
   elif ((status != 0)) && grep -q 'No rule to make target' "$copy/mutant-test.log"; then
     echo "m$row $unit $file:$found: no make target $test, not a kill"
+  elif ((status != 0)) && grep -qE "$not_found" "$copy/mutant-test.log"; then
+    echo "m$row $unit $file:$found: a command of $test not found, not a kill"
   elif ((status != 0)); then
     echo "m$row $unit $file:$found: killed by $test"
     rm -rf "$copy"
@@ -88,12 +93,14 @@ if [[ "${1:-}" == --summary ]]; then
   unbuilt=$(grep -c ': does not build' "$work/results.txt")
   gone=$(grep -c ': line gone' "$work/results.txt")
   timed_out=$(grep -c ': wall-clock time-out' "$work/results.txt")
-  not_run=$(grep -cE ': (test ended by a signal|no make target)' "$work/results.txt")
+  not_run=$(grep -cE ': (test ended by a signal|no make target|a command of .*not found)' \
+    "$work/results.txt")
   lines=$(wc -l < "$work/results.txt")
   unread=$((lines - killed - survived - waived - unbuilt - gone - timed_out - not_run))
   cat "$work/results.txt"
-  echo "mutants: $rows rows, $killed killed, $survived survived, $waived waived, $unbuilt unbuilt," \
-    "$gone gone, $timed_out timed out, $not_run not run, $unread without a verdict"
+  echo "mutants: $rows rows, $killed killed, $survived survived, $waived waived," \
+    "$unbuilt unbuilt, $gone gone, $timed_out timed out, $not_run not run," \
+    "$unread without a verdict"
   ((rows > 0 && lines == rows && killed + waived == rows && waived <= 2))
   exit
 fi
