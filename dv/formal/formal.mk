@@ -63,6 +63,24 @@ $(addprefix formal-result-,$(FORMAL_PROOFS)): formal-result-%:
 	echo $$result > $(FORMAL_DIR)/$*.result; \
 	echo "$$result  $* ($$(($$(date +%s) - start)) s)"
 
+# The window's part proofs read one elaboration with the properties of every part, made here once
+# instead of once in each of the twelve, where it took 15 of each proof's 40 CPU-seconds. Both the
+# outer target and the proof depend on it, so that proofs running side by side don't build it at
+# once.
+FORMAL_WINDOW_PARTS := $(filter-out window_skip_data,$(FORMAL_WINDOW))
+FORMAL_WINDOW_ELAB := $(FORMAL_DIR)/hv_window_mem_parts.il
+FORMAL_WINDOW_SOURCES := rtl/hv_pkg.sv rtl/hv_stage_pkg.sv rtl/prim/hv_prim_pkg.sv \
+  dv/formal/hv_ram_1r1w_free.sv rtl/hv_window_taps.sv rtl/hv_window_mem.sv \
+  dv/formal/hv_window_mem_formal.sv
+FORMAL_WINDOW_SCRIPT := read_slang -D HV_LAYOUT --top hv_window_mem_formal $(FORMAL_WINDOW_SOURCES); \
+  prep -top hv_window_mem_formal; memory_map
+$(addprefix formal-result-,$(FORMAL_WINDOW_PARTS)) $(addprefix formal-,$(FORMAL_WINDOW_PARTS)): \
+  $(FORMAL_WINDOW_ELAB)
+$(FORMAL_WINDOW_ELAB): $(FORMAL_WINDOW_SOURCES)
+	@mkdir -p $(FORMAL_DIR)
+	yosys -ql $(@:.il=.log) -p '$(FORMAL_WINDOW_SCRIPT); write_rtlil $@.tmp'
+	mv $@.tmp $@
+
 # yosys-abc hangs on a long TMPDIR
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@command -v $(SBY) > /dev/null || { echo "missing tool: $(SBY)"; exit 1; }
