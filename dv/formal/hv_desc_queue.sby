@@ -6,7 +6,8 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+# Bitwuzla proves the induction step in a tenth of the time that Yices takes
+smtbmc bitwuzla
 
 [script]
 read_slang --top hv_desc_queue_formal hv_pkg.sv hv_prim_pkg.sv hv_ram_1r1w.sv hv_fifo.sv hv_bank_if.sv hv_desc_queue.sv hv_desc_queue_formal.sv

@@ -20,7 +20,11 @@ egress_bits: mode bmc
 egress_bits: depth 14
 
 [engines]
-induction: smtbmc yices
+egress_credit: smtbmc yices
+egress_credit_hard: smtbmc yices
+# Bitwuzla takes a fifth of Yices's time on this proof, but longer on the three others
+egress_order: smtbmc bitwuzla
+egress_order_hard: smtbmc yices
 egress_lead: smtbmc yices
 egress_frame_ends: abc pdr
 egress_frame_ends_hard: abc pdr

@@ -6,7 +6,8 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+# Bitwuzla takes half of Yices's time
+smtbmc bitwuzla
 
 [script]
 read_slang -D HV_LAYOUT --top hv_enc_desc_formal hv_pkg.sv hv_enc_pkg.sv hv_prim_pkg.sv hv_ram_1r1w.sv hv_fifo.sv hv_table_if.sv hv_bank_if.sv hv_desc_queue.sv hv_enc_desc.sv hv_enc_desc_formal.sv
