@@ -87,7 +87,10 @@ VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(PRIM_BUILDS)
 # A lint builds no model, so Verilator's optimizations are off, which takes 40% off a build's lint.
 # Gate optimization stays on because without it the lint needs more memory. Optimizations only
 # remove logic before the scheduler looks for loops, so with them off the lint can only warn more.
-VERILATOR_LINT_OPT := -O0 -fgate
+# Verilator carries a lint on to C++, which it builds in memory and drops, so loops stay rolled and
+# the C++ has no comments. The checks after unrolling (latches, combinational loops, mixed
+# assignments) look at whole variables, so a rolled loop gives them the same warnings.
+VERILATOR_LINT_OPT := -O0 -fgate --unroll-count 0 --no-decoration
 
 lint: lint-format $(addprefix lint-verilator-,$(VERILATOR_LINT_BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 

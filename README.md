@@ -151,8 +151,16 @@ run at once (`HEAVY_SLOTS`). A lint builds no model, so it runs with
 Verilator's optimizations off except gate optimization, which keeps its memory
 near that of an optimized run. On the layout build that took the lint from
 302 to 182 CPU-seconds, for 4.5 GB against 4.2 GB, and it reported nothing in
-either form. A bonded build flattens both instances, 24 stages, and costs
-twice as much: `make lint-verilator-bond_layout` took 544 s with a peak of
+either form. Verilator carries even a lint through scheduling to C++, which it
+builds in memory and drops, so the lint also leaves loops rolled
+(`--unroll-count 0`) and has the C++ written without comments
+(`--no-decoration`). The checks that run after unrolling (latches,
+combinational loops, mixed blocking and non-blocking assignments) look at whole
+variables, and a warning of each of these kinds planted inside a loop was still
+reported. That took `make lint-verilator-layout` from 229 to 153
+CPU-seconds and from 4.3 to 3.0 GB, one run of each on a loaded machine, and
+it reported nothing in either form. A bonded build flattens both instances, 24
+stages, and costs twice as much: `make lint-verilator-bond_layout` took 544 s with a peak of
 7.8 GB on eight shared cores with optimizations on, and
 `make lint-verilator-bond` had reached 17.0 GB after five minutes when it was
 stopped for want of memory. `make lint` therefore runs Verilator on the layout
