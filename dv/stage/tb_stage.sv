@@ -296,6 +296,7 @@ module tb_stage;
   endfunction
 
   function automatic int add_profile(bit [IMAGE_BITS-1:0] image);
+    /*verilator no_inline_task*/
     int index = tb_profile_add(image);
     if (index >= 0) begin
       profile_of[index] = parse_profile(image);
@@ -306,6 +307,7 @@ module tb_stage;
   endfunction
 
   function automatic int gated_twin(int index);
+    /*verilator no_inline_task*/
     bit [IMAGE_BITS-1:0] image;
     if (!gated_of.exists(index)) begin
       image = image_of[index];
@@ -322,6 +324,7 @@ module tb_stage;
 
   // Profile images named one per line in the file given by +profiles=
   task automatic load_profile_files();
+    /*verilator no_inline_task*/
     string list_name;
     int list;
     string path;
@@ -353,6 +356,7 @@ module tb_stage;
   endtask
 
   function automatic int make_profile(int ksel, int modulus, int pattern, int shape);
+    /*verilator no_inline_task*/
     bit [IMAGE_BITS-1:0] image;
     int index = tb_profile_make(ksel, modulus, tb_random(8), pattern, shape, image);
     if (index < 0) begin
@@ -367,6 +371,7 @@ module tb_stage;
   endfunction
 
   task automatic make_profiles();
+    /*verilator no_inline_task*/
     int high = MAX_MEMORY + 1;
     for (int ksel = 0; ksel < 4; ksel++) begin
       if (!ksel_supported(ksel_e'(ksel))) continue;
@@ -395,6 +400,7 @@ module tb_stage;
   gating_t gating_of[int];
 
   task automatic add_empty(int count, int advance_percent);
+    /*verilator no_inline_task*/
     for (int n = 0; n < count; n++) begin
       plan_t entry;
       entry.kind = SLOT_EMPTY;
@@ -412,6 +418,7 @@ module tb_stage;
   endtask
 
   task automatic add_marker(int advance_percent);
+    /*verilator no_inline_task*/
     plan_t entry;
     entry.kind = SLOT_MARKER;
     entry.frame = -1;
@@ -431,6 +438,7 @@ module tb_stage;
 
   // Random gap of empty slots and error markers between frames
   task automatic add_gap(int longest, int advance_percent);
+    /*verilator no_inline_task*/
     int count = tb_random(longest + 1);
     for (int n = 0; n < count; n++) begin
       if (tb_random(6) == 0) add_marker(advance_percent);
@@ -440,6 +448,7 @@ module tb_stage;
 
   task automatic add_frame(int profile, int length, int shorten, int noiseless,
                            int advance_percent);
+    /*verilator no_inline_task*/
     int data_slots;
     int user_bits;
     int info_bits;
@@ -521,6 +530,7 @@ module tb_stage;
 
   // +short keeps every directed case but fewer of each, for slow simulators
   task automatic build_plan();
+    /*verilator no_inline_task*/
     int all_profiles[$];
     bit short_plan = $test$plusargs("short");
     int noiseless_lengths = short_plan ? 1 : 2;
@@ -705,6 +715,7 @@ module tb_stage;
 
   // Owner, place and report of an injection whose owning frame was just added
   task automatic expect_injection(ref injection_t injection, input int profile, int length);
+    /*verilator no_inline_task*/
     int width = stored_width(injection.memory, injection.bank);
     int data = data_width(injection.memory, injection.bank);
     int flips = 0;
@@ -759,6 +770,7 @@ module tb_stage;
 
   // Random frames and gaps up to the given plan size
   task automatic add_filler(int size);
+    /*verilator no_inline_task*/
     while (plan.size() < size) begin
       int profile = pick(profile_list);
       int length = MIN_FRAME + tb_random(60);
@@ -769,6 +781,7 @@ module tb_stage;
 
   // An injection taken by a frame of the given profile and length, or by any profile
   task automatic add_injection(injection_t injection, int profile = -1, int length = 0);
+    /*verilator no_inline_task*/
     int start;
     if (profile < 0) profile = pick(profile_list);
     if (length == 0) length = MIN_FRAME + tb_random(60);
@@ -782,6 +795,7 @@ module tb_stage;
 
   // An irregular profile and a window bank whose word is first read by an absent entry's tap
   task automatic add_absent_injection();
+    /*verilator no_inline_task*/
     int choices [$];
     int choice;
     int profile;
@@ -822,6 +836,7 @@ module tb_stage;
   endtask
 
   task automatic build_ecc_plan();
+    /*verilator no_inline_task*/
     injection_t injection;
     int widths[$] = '{16, 32, 48};
 
@@ -916,6 +931,7 @@ module tb_stage;
 
   // A mark of the given number in the advance of plan entry index, on a channel still free there
   task automatic add_mark(int index, frame_number_t number);
+    /*verilator no_inline_task*/
     int channel = tb_random(MARK_CHANNELS);
     if (index < 0) return;
     while (plan.size() <= index) add_empty(1, 80);
@@ -939,6 +955,7 @@ module tb_stage;
 
   // Gaps with error markers that come in marked and meet marks of their own
   task automatic add_gate_gap(int longest, int advance_percent);
+    /*verilator no_inline_task*/
     int start = plan.size();
     add_gap(longest, advance_percent);
     for (int index = start; index < plan.size(); index++) begin
@@ -953,6 +970,7 @@ module tb_stage;
 
   task automatic add_gate_case(gate_case_e kind, int gated, int ungated, int length, int noiseless,
                                int advance_percent);
+    /*verilator no_inline_task*/
     int profile = kind == GATE_UNGATED_MARKED ? ungated : gated;
     int first;
     frame_number_t number;
@@ -1003,6 +1021,7 @@ module tb_stage;
   endtask
 
   task automatic build_gate_plan();
+    /*verilator no_inline_task*/
     bit short_plan = $test$plusargs("short");
     int rounds = short_plan ? 2 : 5;
     int chain_frames = short_plan ? 12 : 40;
@@ -1435,6 +1454,7 @@ module tb_stage;
 
   // Each injection was applied once, counted as it should, and flagged its frame's slot only
   function automatic int check_injections();
+    /*verilator no_inline_task*/
     int found = 0;
     foreach (injections[n]) begin
       injection_t injection = injections[n];
@@ -1478,6 +1498,7 @@ module tb_stage;
   // Directed cases and the chain's settling and skipping were all reached. A short run needs
   // fewer settling stages.
   function automatic int check_gate_coverage();
+    /*verilator no_inline_task*/
     bit short_plan = $test$plusargs("short");
     bit narrow;
     int found = 0;
