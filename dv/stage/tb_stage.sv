@@ -1114,6 +1114,7 @@ module tb_stage;
     if (first_skip >= 0) skip_distance[first_skip-settled]++;
   endfunction
 
+  // Past the end of the schedule the chain only drains, so it advances in every cycle
   function automatic plan_t entry_at(int index);
     plan_t entry;
     if (index >= 0 && index < plan.size()) return plan[index];
@@ -1124,7 +1125,7 @@ module tb_stage;
     entry.record = '0;
     entry.stage_record = '0;
     entry.marks = '0;
-    entry.advance_percent = 80;
+    entry.advance_percent = 100;
     entry.arm = -1;
     return entry;
   endfunction
