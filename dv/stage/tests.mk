@@ -35,19 +35,25 @@ STAGE_SOURCES = $(MACRO_MODELS) -f $($(1).files) -f $(CHECK_LIST) $(STAGE_CHECKE
 # Fourteen stages, one of them without ECC: each kind is verilated once as a hierarchical block,
 # and loops stay loops. The build runs in two steps because the generated makefile verilates a
 # block twice in parallel when it does both under -j. The design's lint waivers hold here too.
-STAGE_VERILATOR_FLAGS := --cc --exe $(VERILATOR_FLAGS) $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) \
-  --unroll-count 4 -CFLAGS -I$(CURDIR)/dv/model $(call hier_main,tb_stage)
+STAGE_VERILATOR_FLAGS := --cc --exe $(filter-out $(VERILATOR_COVERAGE),$(VERILATOR_FLAGS)) \
+  $(LINT_WAIVERS) $(VERILATOR_HIER_FLAGS) --unroll-count 4 -CFLAGS -I$(CURDIR)/dv/model \
+  $(call hier_main,tb_stage)
 STAGE_OPT := OPT_SLOW=-O0 OPT_FAST=-O1
 
+# Only the layout-size model counts coverage. At full size it took a third of the build and a
+# quarter to a half of each run, and the full-size runs hit no line or branch of the shipped RTL
+# that the layout-size runs miss.
 stage.full.directory := $(STAGE_DIR)/verilator
 stage.layout.directory := $(STAGE_DIR)/verilator-layout
+stage.layout.coverage := $(VERILATOR_COVERAGE)
 
 # $(call stage_verilate,SIZE)
 define stage_verilate
 $(stage.$(1).directory)/Vtb_stage: $(TEST_DEPENDS) dv/stage/tests.mk
 	@mkdir -p $$(@D)
 	@echo "verilating tb_stage in $$(@D)"
-	@{ $(HEAVY) $(VERILATOR) $(STAGE_VERILATOR_FLAGS) -j $(JOBS) --Mdir $$(@D) --top-module tb_stage \
+	@{ $(HEAVY) $(VERILATOR) $(STAGE_VERILATOR_FLAGS) $(stage.$(1).coverage) -j $(JOBS) --Mdir $$(@D) \
+	    --top-module tb_stage \
 	    dv/stage/tb_stage.vlt $(call STAGE_SOURCES,$(1)) $(STAGE_DPI) && \
 	  $(HEAVY) $$(MAKE) --no-print-directory -C $$(@D) -f Vtb_stage_hier.mk hier_verilation && \
 	  $$(MAKE) --no-print-directory -C $$(@D) -f Vtb_stage_hier.mk hier_build $(STAGE_OPT); } \
