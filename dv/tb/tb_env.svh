@@ -566,6 +566,30 @@ class tb_env;
     return job;
   endfunction
 
+  // Noisy frame of random information that the model settles first in stage target (-1 for
+  // never), or null. settled gives the stage that settled a frame thrown away, -1 for a later one
+  // or none. The draws are those of make_dec, and only a kept frame is decoded whole.
+  function tb_dec_job make_settled_dec(int profile, int length, int shorten, real ebn0, int target,
+                                       output int settled);
+    tb_dec_job job = new_dec(profile, length, shorten);
+    longint unsigned packet_seed;
+    tb_dec_source(job.id, SOURCE_RANDOM, random.next(), 0);
+    tb_dec_channel(job.id, CHANNEL_AWGN, ebn0, random.next());
+    packet_seed = random.next();
+    settled = tb_dec_settle_probe(job.id, target < 0 ? DECODER_STAGES - 1 : target);
+    if (settled != target) begin
+      tb_dec_free(job.id);
+      return null;
+    end
+    tb_dec_packet(job.id, SHAPE_NORMAL, 0, packet_seed);
+    finish_dec(job);
+    if (job.settled != target)
+      shared.error(
+          $sformatf(
+          "model: %s settles in stage %0d, its probe in %0d", job.describe(), job.settled, target));
+    return job;
+  endfunction
+
   // Decoder frame whose LLRs come from a coded frame seen on enc_out
   function tb_dec_job make_loopback_dec(tb_enc_job coded, channel_e channel, real ebn0);
     tb_dec_job job = new_dec(coded.profile, coded.length, coded.shorten);

@@ -104,15 +104,15 @@ class tb_gate_tests extends tb_ecc_tests;
                                   int tries = 1000, bit report = 1'b1);
     tb_dec_job job;
     real ebn0 = 3.0;
+    int settled;
     if (target == 0) return env.make_dec(profile, length, shorten, CHANNEL_NOISELESS);
     for (int n = 0; n < tries; n++) begin
-      job = env.make_dec(profile, length, shorten, CHANNEL_AWGN, ebn0);
-      if (job.settled == target) return job;
-      if (job.settled < 0 || job.settled > target) ebn0 += 0.02 * real'(random.between(1, 5));
+      job = env.make_settled_dec(profile, length, shorten, ebn0, target, settled);
+      if (job != null) return job;
+      if (settled < 0 || settled > target) ebn0 += 0.02 * real'(random.between(1, 5));
       else ebn0 -= 0.02 * real'(random.between(1, 5));
       if (ebn0 < 0.0) ebn0 = 0.0;
       if (ebn0 > 8.0) ebn0 = 8.0;
-      tb_dec_free(job.id);
     end
     if (report)
       env.shared.error($sformatf(

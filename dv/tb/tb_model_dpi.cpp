@@ -1,4 +1,5 @@
 // Reference model calls and stimulus data of the top-level testbench
+#include "../model/hv_code.h"
 #include "../model/hv_model.h"
 #include "svdpi.h"
 
@@ -943,6 +944,41 @@ int tb_dec_stages(int id) {
 int tb_dec_settled(int id) {
   DecoderJob *job = decoder_job(id);
   return job && job->desc.valid ? job->status.settled_stage : -1;
+}
+
+// Lowest stage up to limit that settles the frame as its LLRs stand, -1 when none of them does.
+// These are the stages that the decoder runs before it can skip any, so a frame kept on this
+// answer has the same settled_stage once finished. A search that throws most of its frames away
+// then does not decode them whole.
+int tb_dec_settle_probe(int id, int limit) {
+  DecoderJob *job = decoder_job(id);
+  if (!job || !job->desc.valid) return -1;
+  const Descriptor &desc = job->desc;
+  hv::Code code = hv::make_code(build, desc.profile);
+  hv::Geometry geometry = hv::make_geometry(code, desc.length, desc.shorten);
+  std::vector<uint8_t> forced = hv::forced_symbols(code, geometry);
+  size_t count = size_t(desc.length) * build.symbols;
+  std::vector<int8_t> posterior(count);
+  std::vector<int8_t> next(count);
+  for (size_t n = 0; n < count; n++) {
+    int value = n < job->llr.size() ? job->llr[n] : 0;
+    value = std::min(std::max(value, -hv::kLlrMax), hv::kLlrMax);
+    posterior[n] = int8_t(forced[n] ? hv::kPosteriorMax : value);
+  }
+
+  std::vector<hv_check_record> records_a(size_t(desc.length));
+  std::vector<hv_check_record> records_b(size_t(desc.length));
+  const hv_check_record *old_records = nullptr;
+  hv_check_record *new_records = records_a.data();
+  for (int stage = 0; stage <= limit && stage < build.stages; stage++) {
+    if (hv_stage_frame_settle(&build, &desc.profile, desc.length, desc.shorten, posterior.data(), old_records,
+                              next.data(), new_records))
+      return stage;
+    posterior.swap(next);
+    old_records = new_records;
+    new_records = new_records == records_a.data() ? records_b.data() : records_a.data();
+  }
+  return -1;
 }
 
 // 1 when every predicted soft value of the frame is 7 or -7

@@ -339,6 +339,10 @@ package tb_pkg;
   import "DPI-C" function int tb_dec_info_bits(input int id);
   import "DPI-C" function int tb_dec_stages(input int id);
   import "DPI-C" function int tb_dec_settled(input int id);
+  import "DPI-C" function int tb_dec_settle_probe(
+    input int id,
+    input int limit
+  );
   import "DPI-C" function int tb_dec_soft_saturated(input int id);
   import "DPI-C" function longint tb_dec_corrected(
     input int id,
