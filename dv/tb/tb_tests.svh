@@ -111,6 +111,19 @@ class tb_tests;
     while (env.llr.waiting() >= limit || env.info.waiting() >= limit) env.cycles(1);
   endtask
 
+  // Waits until the decoder has not advanced for quiet cycles in a row, or limit cycles in all
+  task wait_decoder_stopped(int unsigned quiet, longint unsigned limit);
+    longint unsigned start = bus.cycle;
+    longint unsigned low;
+    int unsigned still = 0;
+    while (still < quiet && bus.cycle - start < limit) begin
+      low = bus.advance_low;
+      env.cycles(1);
+      if (bus.advance_low != low) still++;
+      else still = 0;
+    end
+  endtask
+
   task decoder_generator(int count, int error_percent);
     tb_dec_job job;
     int made = 0;
@@ -1108,8 +1121,10 @@ class tb_tests;
       env.submit_dec(good_dec(-1, SIZE_LONG));
     end
     env.cycles(DECODER_LATENCY + random.between(100, 400));
+    // The stall ends once the decoder has stood still for 500 cycles, since it stays so until
+    // dec_out is ready again
     env.dec_out.stall.paused = 1'b1;
-    env.cycles(3000);
+    wait_decoder_stopped(500, 3000);
     env.dec_out.stall.paused = 1'b0;
     env.drain();
 
