@@ -174,14 +174,16 @@ class tb_gate_tests extends tb_ecc_tests;
     env.drain();
   endtask
 
-  // Sends each frame of the batch on its own into an empty decoder
+  // Sends each frame of the batch on its own into an empty decoder, the next as soon as the one
+  // before has left
   task send_alone();
     all_stalls(0, 1);
     foreach (batch[n]) begin
       env.submit_dec(batch[n]);
-      env.drain();
+      while (!env.idle()) env.cycles(1);
     end
     batch.delete();
+    env.drain();
   endtask
 
   task send_stalled();
