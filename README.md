@@ -113,11 +113,12 @@ Coverage starts once the tests have ended, because it reads their data.
 `make test` runs each test as its own make target under `-j`, with its log in
 `build/test/<name>.log`, and ends with `test: N passed, M failed`. A
 simulation model is built once and serves every run of it. The Verilator
-models of the units count line, branch and user coverage, the top-level models
-of the layout and options-off builds count line and branch coverage, and each
-run writes its data to `build/coverage/<test>-<run>.dat`.
-`dv/coverage/README.rst` explains why the full-size top-level model counts
-none. The top-level runs count the test plan's cover points themselves and
+models of the units count line, branch and user coverage, except the stage
+test's full-size model, the top-level models of the layout and options-off
+builds count line and branch coverage, and each run writes its data to
+`build/coverage/<test>-<run>.dat`. `dv/coverage/README.rst` explains why the
+full-size top-level model and the full-size stage model count none, because
+their runs hit no point that the layout-size runs miss. The top-level runs count the test plan's cover points themselves and
 print them in their logs. Known
 failing tests are listed in `dv/known_issues.txt` with their reasons and do
 not fail the suite. A single
