@@ -13,6 +13,7 @@ module tb_bond_lane;
   localparam int unsigned RANDOM_PAIRS = 160;
   localparam int unsigned LONG_PACKET = 40;
   localparam int unsigned OWED_HOLD = 200;
+  localparam int unsigned OWED_RELEASE = 100;
 
   typedef struct {
     logic [LLR_SLOT_W-1:0] data;
@@ -135,6 +136,8 @@ module tb_bond_lane;
   int unsigned lane_start[LANES];
   int unsigned lane_gap_percent[LANES];
   int unsigned lane_stall_per_mille[LANES];
+  int unsigned lane_pause_after[LANES];
+  int unsigned lane_resume[LANES];
   int unsigned desc_gap_percent;
   int unsigned ready_percent;
   int unsigned out_ready_percent;
@@ -144,6 +147,7 @@ module tb_bond_lane;
   int unsigned frame_delay_max;
   int unsigned error_delay_max;
   bit errors_ahead;
+  int unsigned error_release;
 
   // Progress and observations
   int unsigned errors;
@@ -170,6 +174,10 @@ module tb_bond_lane;
   int unsigned owed_now[LANES];
   int unsigned owed_most[LANES];
   int unsigned owed_two_seen;
+  bit owed_two_before[LANES];
+  bit owed_behind_before[LANES];
+  int unsigned owed_two_hits[LANES];
+  int unsigned owed_behind_hits[LANES];
 
   // The testbench's tasks and functions are static methods of a class, because Verilator compiles
   // each of them once there, while it copies a module's task into every call. The checks of each
@@ -329,6 +337,8 @@ module tb_bond_lane;
         lane_start[lane] = 0;
         lane_gap_percent[lane] = 0;
         lane_stall_per_mille[lane] = 0;
+        lane_pause_after[lane] = '1;
+        lane_resume[lane] = 0;
       end
       to_describe.delete();
       pairs.delete();
@@ -353,6 +363,7 @@ module tb_bond_lane;
       frame_delay_max = 20;
       error_delay_max = 4;
       errors_ahead = 1'b0;
+      error_release = 0;
       owed_most = '{default: 0};
     endtask
 
@@ -541,15 +552,65 @@ module tb_bond_lane;
         add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 1, 3, 1'b0);
         add_pair(SHORT_PAIR + 8, FRAMING_EXACT, FRAMING_MISSING, 0, 2, 1'b1);
       end
-      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 9, 1, 1'b0);
-      add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
-      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
-      add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_EARLY, 5, MIN_FRAME - 2, 1'b0);
+      add_flagged_pairs();
       lane_start[leading] = cycle + 5;
       lane_start[lagging] = cycle + OWED_HOLD;
       wait_done($sformatf("lane %0d behind three error frames", lagging));
       $display("pairs owed at most: %0d on lane 0, %0d on lane 1", owed_most[0], owed_most[1]);
       if (owed_most[lagging] < 2) fail($sformatf("lane %0d behind never owed two pairs", lagging));
+      check_none_owed();
+    endtask
+
+    // The same three error frames, but both lanes send at once and the lane behind stops one slot
+    // short of the first pair's end, until long after the error frames have left. The lane ahead
+    // has then pushed the first pair's flags, and the lane behind owes all three pairs. The join
+    // passes a slot pair only when both framers hold one, so a framer runs at most one slot ahead
+    // and the lane ahead still owes the other two. No lane can owe two pairs while the other owes
+    // none.
+    static task automatic owed_apart_phase(int lagging);
+      int leading = 1 - lagging;
+      framing_e framing[LANES] = '{default: FRAMING_EXACT};
+      int unsigned extra[LANES] = '{default: 0};
+
+      reset_units(2);
+      errors_ahead = 1'b1;
+      error_delay_max = 0;
+      error_release = cycle + OWED_RELEASE;
+      framing[lagging] = FRAMING_MISSING;
+      extra[lagging] = 2;
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b1);
+      add_pair(0, FRAMING_EXACT, FRAMING_EXACT, 2, 3, 1'b0);
+      add_pair(SHORT_PAIR + 8, framing[0], framing[1], extra[0], extra[1], 1'b1);
+      add_flagged_pairs();
+      lane_start[leading] = cycle + 5;
+      lane_start[lagging] = cycle + 5;
+      lane_pause_after[lagging] = SHORT_PAIR - 1;
+      lane_resume[lagging] = cycle + OWED_HOLD;
+      wait_done($sformatf(
+                "lane %0d one slot short of three error pairs, lane %0d sending", lagging, leading
+                ));
+      $display("pairs owed at most: %0d on lane 0, %0d on lane 1", owed_most[0], owed_most[1]);
+      if (owed_most[lagging] < 2 || owed_most[leading] >= owed_most[lagging]) begin
+        fail($sformatf(
+             "lane %0d behind owed at most %0d pairs, lane %0d ahead %0d",
+             lagging,
+             owed_most[lagging],
+             leading,
+             owed_most[leading]
+             ));
+      end
+      check_none_owed();
+    endtask
+
+    // Pairs with framing errors on both lanes after the error frames
+    static task automatic add_flagged_pairs();
+      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 9, 1, 1'b0);
+      add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EARLY, 3, 0, 1'b0);
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EXACT, 0, 0, 1'b0);
+      add_pair(MIN_FRAME, FRAMING_EARLY, FRAMING_EARLY, 5, MIN_FRAME - 2, 1'b0);
+    endtask
+
+    static task automatic check_none_owed();
       if (dut_status.g_lane[0].owed_count_q != '0 || dut_status.g_lane[1].owed_count_q != '0) begin
         fail("pairs still owed after the last pair");
       end
@@ -621,12 +682,14 @@ module tb_bond_lane;
 
   // Pairs start in order once described and once the previous one has ended
   task automatic start_pairs();
+    int unsigned held;
     while (started < described && (started <= passed_lasts || only_errors_open())) begin
       // Half the error frames leave soon after the pair's start, often before the framers reach
       // its end, and half much later
       if (pairs[started].error) begin
         if (errors_ahead || $urandom_range(1, 0) == 0) begin
-          schedule_frame(started, $urandom_range(error_delay_max, 0));
+          held = cycle < error_release ? error_release - cycle : 0;
+          schedule_frame(started, held + $urandom_range(error_delay_max, 0));
         end else begin
           schedule_frame(started, $urandom_range(400, 50));
         end
@@ -742,6 +805,21 @@ module tb_bond_lane;
         if (owed_now[lane] > owed_most[lane]) owed_most[lane] = owed_now[lane];
         if (owed_most[lane] >= 2) owed_two_seen |= 1 << lane;
       end
+
+      // Cover points: a lane's count rising to two or more, and doing so above the other lane's
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit owed_two;
+        bit owed_behind;
+        owed_two = owed_now[lane] >= 2;
+        owed_behind = owed_two && owed_now[lane] > owed_now[1-lane];
+        if (owed_two && !owed_two_before[lane]) owed_two_hits[lane]++;
+        if (owed_behind && !owed_behind_before[lane]) owed_behind_hits[lane]++;
+        owed_two_before[lane] = owed_two;
+        owed_behind_before[lane] = owed_behind;
+      end
+    end else begin
+      owed_two_before = '{default: 1'b0};
+      owed_behind_before = '{default: 1'b0};
     end
 
     // Descriptors
@@ -759,6 +837,7 @@ module tb_bond_lane;
         stall_left[lane] = $urandom_range(150, 30);
       end
       if (rst_n && to_send[lane].size() > 0 && cycle >= lane_start[lane] && stall_left[lane] == 0
+          && (accepted[lane] < lane_pause_after[lane] || cycle >= lane_resume[lane])
           && $urandom_range(
               99, 0
           ) >= lane_gap_percent[lane]) begin
@@ -807,6 +886,10 @@ module tb_bond_lane;
     error_flags_dropped = 0;
     flag_full_seen = 0;
     owed_two_seen = 0;
+    owed_two_before = '{default: 1'b0};
+    owed_behind_before = '{default: 1'b0};
+    owed_two_hits = '{default: 0};
+    owed_behind_hits = '{default: 0};
     fault = 1'b0;
     desc_valid = 1'b0;
     llr_tvalid = '0;
@@ -833,6 +916,8 @@ module tb_bond_lane;
     lane_test::random_phase(random_pairs, 1'b0);
     lane_test::owed_phase(1);
     lane_test::owed_phase(0);
+    lane_test::owed_apart_phase(1);
+    lane_test::owed_apart_phase(0);
 
     $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
              written_flags, error_frames, owed_frames, error_flags_dropped);
@@ -840,6 +925,10 @@ module tb_bond_lane;
     if (owed_frames == 0) lane_test::fail("no error frame came before its pair's flags");
     if (error_flags_dropped == 0) lane_test::fail("no error frame dropped framing flags");
     if (owed_two_seen != 3) lane_test::fail("the status merge never owed two pairs on each lane");
+    for (int lane = 0; lane < LANES; lane++) begin
+      $display("cover status_owed_two_lane%0d %0d", lane, owed_two_hits[lane]);
+      $display("cover status_owed_two_behind_lane%0d %0d", lane, owed_behind_hits[lane]);
+    end
     if (errors == 0) begin
       $display("PASS");
       $finish;
