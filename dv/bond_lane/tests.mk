@@ -44,3 +44,14 @@ lint-bond_lane:
 elab-bond_lane:
 	$(call elab_check,bond_lane_top,dv/bond_lane/bond_lane.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab)
 	$(call elab_check,bond_lane_top,dv/bond_lane/bond_lane_layout.f,,$(MACRO_MODELS),$(BOND_LANE_DIR)/elab-layout)
+
+# The lane test prints its owed-pair cover points as the top-level runs print theirs, so make
+# coverage reads the logs of all six runs and expects the points by name, and a run that stopped
+# printing them fails
+BOND_LANE_COVER_LOGS = $(foreach size,full layout, \
+  $(foreach seed,$(BOND_LANE_VERILATOR_SEEDS),$(BUILD)/bond_lane/$(size)-verilator-$(seed).log) \
+  $(BUILD)/bond_lane/$(size)-sim-$(bond_lane.$(size).sim_seed).log)
+BOND_LANE_COVER_EXPECTED := status_owed_two_lane0 status_owed_two_lane1 \
+  status_owed_two_behind_lane0 status_owed_two_behind_lane1
+coverage: COVERAGE_LOGS += $(BOND_LANE_COVER_LOGS)
+coverage: COVERAGE_EXPECTED += $(BOND_LANE_COVER_EXPECTED)
