@@ -1010,10 +1010,12 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // APB after a fault
 
   // The fault comes from lane 1's psel held low for one broadcast read, with ECC_INJECT and
-  // IRQ_STATUS set apart in the two lanes beforehand. With lane 1 answering, its window returns
-  // lane 1's own values and takes its writes, and the other windows work as before. With lane 1's
-  // pready held low, every access of the broadcast window and lane 1's window ends with PSLVERR
-  // and zero data when lane 0 answers, and lane 0's window is unaffected.
+  // IRQ_STATUS set apart in the two lanes and the shell counters raised beforehand. With lane 1
+  // answering, its window returns lane 1's own values and takes its writes, and the other windows
+  // work as before. With lane 1's pready held low, every access of the broadcast window and lane
+  // 1's window ends with PSLVERR and zero data when lane 0 answers, and lane 0's window is
+  // unaffected. A broadcast write still reaches lane 0 then, and a CLEAR_COUNTERS in it clears the
+  // shell counters.
   task test_lockstep_apb();
     logic [APB_DATA_W-1:0] inject[LANES];
     logic [APB_DATA_W-1:0] done = 32'h1 << IRQ_COMMIT_DONE;
@@ -1029,6 +1031,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     table_value = tb_table_word(env.shared.active_bank, profile, word);
     foreach (inject[lane]) inject[lane] = has_ecc ? unarmed_inject() : '0;
     if (inject[1] == inject[0]) inject[1][INJECT_BIT0+:6] = ~inject[0][INJECT_BIT0+:6];
+    raise_shell_counters();
 
     // Lane values apart: each lane's own ECC_INJECT, and COMMIT_DONE cleared in lane 0 alone
     write_window(LANE0_WINDOW, ADDR_ECC_INJECT, inject[0]);
@@ -1046,6 +1049,9 @@ class tb_bond_reg_tests extends tb_bond_tests;
     check_fault("psel of lane 1 held low", GROUPS'(1) << GROUP_APB);
 
     // Lane 1 answering
+    logged_read(BROADCAST, ADDR_ID, ID_VALUE, 1'b0, "after the fault with lane 1 answering");
+    logged_read(LANE1_WINDOW, ADDR_ECC_INJECT, inject[1], 1'b0,
+                "after the fault with lane 1 answering");
     check_lanes(ADDR_ECC_INJECT, inject[0], inject[1], "ECC_INJECT after the fault");
     check_lanes(ADDR_IRQ_STATUS, '0, done, "IRQ_STATUS after the fault", done);
     check_lanes(ADDR_ID, ID_VALUE, ID_VALUE, "ID after the fault");
@@ -1090,6 +1096,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
     write_window(LANE0_WINDOW, ADDR_CTRL, 32'h1 << CTRL_COMMIT);
     env.check_at(at(LANE0_WINDOW, ADDR_IRQ_STATUS), '0,
                  "lane 0 IRQ_STATUS with lane 1's pready low", done);
+    lane1_silent_writes();
     bond.force_lane1_pready = 1'b0;
     reset_and_recover("lane 1's pready held low after a fault");
   endtask
@@ -1107,18 +1114,126 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // with PSLVERR and zero read data. A broadcast write of IRQ_ENABLE writes the value it holds, so
   // that lane 0's register is known whether or not lane 0 took it.
   task lane1_silent(int window, logic [APB_ADDR_W-1:0] table_word);
-    logic [APB_DATA_W-1:0] data;
     logic [APB_ADDR_W-1:0] reads[4] = '{ADDR_ID, ADDR_STATUS, ADDR_IRQ_STATUS, table_word};
-    string name = window == BROADCAST ? "broadcast" : "lane 1";
-    foreach (reads[n]) begin
-      env.read_at(at(window, reads[n]), data, 1'b1);
-      $display("cycle %0d: %s read of 0x%03h with lane 1 silent: 0x%08h", bond.cycle, name,
-               reads[n], data);
+    foreach (reads[n]) logged_read(window, reads[n], '0, 1'b1, "with lane 1 silent");
+    logged_write(window, ADDR_ECC_INJECT, unarmed_inject(), 1'b1, "with lane 1 silent");
+    logged_write(window, ADDR_IRQ_STATUS, '0, 1'b1, "with lane 1 silent");
+    logged_write(window, ADDR_CTRL, '0, 1'b1, "with lane 1 silent");
+    if (window == BROADCAST)
+      logged_write(window, ADDR_IRQ_ENABLE, env.irq_enable, 1'b1, "with lane 1 silent");
+  endtask
+
+  // Broadcast writes that change lane 0 while lane 1 never answers: each ends with PSLVERR, lane 0
+  // takes it, and CLEAR_COUNTERS clears the shell counters and lane 0's
+  task lane1_silent_writes();
+    logic [ APB_DATA_W-1:0] value = env.irq_enable ^ (32'h1 << IRQ_DEC_UNCORRECTABLE);
+    logic [ APB_DATA_W-1:0] clear = 32'h1 << CTRL_CLEAR_COUNTERS;
+    logic [BOND_ADDR_W-1:0] address;
+    logged_write(BROADCAST, ADDR_IRQ_ENABLE, value, 1'b1, "with lane 1 silent");
+    logged_read(LANE0_WINDOW, ADDR_IRQ_ENABLE, value, 1'b0,
+                "after a broadcast write with lane 1 silent");
+
+    log_shell_counters("before a broadcast CLEAR_COUNTERS with lane 1 silent");
+    check_shell_all("before a broadcast CLEAR_COUNTERS with lane 1 silent");
+    logged_write(BROADCAST, ADDR_CTRL, clear, 1'b1, "with lane 1 silent");
+    env.regs.clear_counters();
+    foreach (env.pairs.shell_counters[n]) env.pairs.shell_counters[n] = 0;
+    log_shell_counters("after a broadcast CLEAR_COUNTERS with lane 1 silent");
+    check_shell_all("after a broadcast CLEAR_COUNTERS with lane 1 silent");
+    if (!has_statistics) return;
+    for (int n = 0; n < COUNTERS; n++) begin
+      address = at(LANE0_WINDOW, APB_ADDR_W'(ADDR_COUNTERS + 4 * n));
+      env.check_at(address, '0, {"lane 0 ", env.counter_name(n), " after the CLEAR_COUNTERS"});
     end
-    env.write_at(at(window, ADDR_ECC_INJECT), unarmed_inject(), 4'hf, 1'b1);
-    env.write_at(at(window, ADDR_IRQ_STATUS), '0, 4'hf, 1'b1);
-    env.write_at(at(window, ADDR_CTRL), '0, 4'hf, 1'b1);
-    if (window == BROADCAST) env.write_at(at(window, ADDR_IRQ_ENABLE), env.irq_enable, 4'hf, 1'b1);
+  endtask
+
+  // Framing flags on both lanes, so that every shell counter holds a count before the fault. The
+  // shell's sources are cleared, and the lanes' interrupt status is left as it was.
+  task raise_shell_counters();
+    int length;
+    int shorten;
+    int profile = enabled_profile();
+    env.frame_size(profile, SIZE_BEATS, length, shorten);
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_EARLY, length / 2, SHAPE_MISSING, 2
+        ));
+    env.submit_pair(
+        env.make_pair(
+        profile, length, shorten, CHANNEL_NOISELESS, 0.0, SHAPE_MISSING, 1, SHAPE_EARLY, 3));
+    env.submit_pair(clean_pair(profile));
+    env.drain();
+    check_shell_all("after framing errors on both lanes");
+    foreach (env.regs.counters[n]) begin
+      if (has_statistics && env.regs.counters[n] == 0)
+        env.shared.error($sformatf("testbench: shell counter %0d is zero before the fault", n));
+    end
+    write_shell(SHELL_IRQ_STATUS_OFFSET, 32'h1F);
+    env.pairs.shell_irq_expected = '0;
+    check_shell(SHELL_IRQ_STATUS_OFFSET, "after the framing sources were cleared");
+  endtask
+
+  function string window_name(int window);
+    case (window)
+      BROADCAST: return "broadcast";
+      LANE0_WINDOW: return "lane 0";
+      LANE1_WINDOW: return "lane 1";
+      default: return "shell";
+    endcase
+  endfunction
+
+  // Accesses whose response goes into the log
+  task logged_read(int window, logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] expected,
+                   bit expect_error, string when);
+    logic [APB_DATA_W-1:0] data;
+    bit error;
+    string name = window_name(window);
+    env.bond_apb.read_at(at(window, offset), data, error);
+    $display("cycle %0d: %s read of 0x%03h %s: PSLVERR %b, data 0x%08h", bond.cycle, name, offset,
+             when, error, data);
+    if (error !== expect_error || data !== expected)
+      env.shared.error($sformatf(
+                       "%s read of 0x%03h %s: expected PSLVERR %b and 0x%08h, seen %b and 0x%08h",
+                       name,
+                       offset,
+                       when,
+                       expect_error,
+                       expected,
+                       error,
+                       data
+                       ));
+  endtask
+
+  task logged_write(int window, logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data,
+                    bit expect_error, string when);
+    bit error;
+    string name = window_name(window);
+    env.bond_apb.write_at(at(window, offset), data, 4'hf, error);
+    $display("cycle %0d: %s write of 0x%08h to 0x%03h %s: PSLVERR %b", bond.cycle, name, data,
+             offset, when, error);
+    if (error !== expect_error)
+      env.shared.error($sformatf(
+                       "%s write of 0x%08h to 0x%03h %s: PSLVERR expected %b seen %b",
+                       name,
+                       data,
+                       offset,
+                       when,
+                       expect_error,
+                       error
+                       ));
+  endtask
+
+  // The four shell counters as read, for the log
+  task log_shell_counters(string when);
+    logic [APB_DATA_W-1:0] data[tb_bond_regs_model::COUNTER_REGISTERS];
+    logic [APB_ADDR_W-1:0] offset;
+    bit error;
+    foreach (data[n]) begin
+      offset = tb_bond_regs_model::SHELL_COUNTER_OFFSET + APB_ADDR_W'(4 * n);
+      env.bond_apb.read_at(at(SHELL_WINDOW, offset), data[n], error);
+    end
+    $display("cycle %0d: shell counters %s: %0d %0d %0d %0d", bond.cycle, when, data[0], data[1],
+             data[2], data[3]);
   endtask
 
   // Coded lane stalls
