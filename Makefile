@@ -201,10 +201,12 @@ CI_TARGETS := lint elab test
 KNOWN_ISSUES := dv/known_issues.txt
 TEST_DIR := $(BUILD)/test
 test_status = $(TEST_DIR)/$(1).status
-# Tests with the longest builds and runs start first: the single instance's top-level tests, whose
-# models take longest to build, then the stage test, then the bonded block's long simulator runs
-TEST_FIRST = $(filter-out tb_bond_%,$(filter tb_%,$(TESTS))) $(filter stage,$(TESTS)) \
-  $(filter tb_bond_%,$(TESTS))
+# Tests with the longest builds and runs start first. The full-size bonded run needs no model and is
+# the longest single run, so it starts at once rather than ending the suite. The single instance's
+# top-level tests follow, whose models take longest to build, then the stage test and the other
+# bonded runs.
+TEST_FIRST = $(filter tb_bond_throughput,$(TESTS)) $(filter-out tb_bond_%,$(filter tb_%,$(TESTS))) \
+  $(filter stage,$(TESTS)) $(filter tb_bond_%,$(TESTS))
 test_order = $(TEST_FIRST) $(filter-out $(TEST_FIRST),$(TESTS))
 # Runs in parallel when make was called without -j
 PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))

@@ -207,8 +207,10 @@ initial values, the registration of coverage points) without optimization and
 the code that runs every cycle at `-O1`. At `-O1` the function that registers
 a stage's coverage points alone took the C++ compiler 18 minutes. The unit
 models, whose runs take seconds, are compiled without optimization. `make
-test` starts the single instance's top-level tests first, then the stage test
-and the bonded runs, so that a two-core machine does not end on one long chain.
+test` starts the full-size bonded run in the simulator first, which needs no
+model and is the longest single run, then the single instance's top-level
+tests, the stage test and the other bonded runs, so that a two-core machine
+does not end on one long chain.
 `JOBS` sets the number of parallel jobs and defaults to the number of cores.
 
 ## Results
