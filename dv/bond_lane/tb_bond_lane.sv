@@ -144,6 +144,7 @@ module tb_bond_lane;
   int unsigned frame_delay_max;
   int unsigned error_delay_max;
   bit errors_ahead;
+  bit errors_late;
 
   // Progress and observations
   int unsigned errors;
@@ -353,6 +354,7 @@ module tb_bond_lane;
       frame_delay_max = 20;
       error_delay_max = 4;
       errors_ahead = 1'b0;
+      errors_late = 1'b0;
       owed_most = '{default: 0};
     endtask
 
@@ -554,6 +556,22 @@ module tb_bond_lane;
         fail("pairs still owed after the last pair");
       end
     endtask
+
+    // Error frames that leave long after both lanes have pushed their pairs' flags, so the status
+    // merge drops lane 0's early and missing flags
+    static task automatic late_error_phase();
+      int unsigned dropped_before = error_flags_dropped;
+      int unsigned dropped;
+
+      reset_units(2);
+      errors_late = 1'b1;
+      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 5, 2, 1'b1);
+      add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EXACT, 1, 0, 1'b1);
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 7, 1'b0);
+      wait_done("error frames after their flags");
+      dropped = error_flags_dropped - dropped_before;
+      if (dropped != 2) fail($sformatf("%0d error frames dropped flags, not 2", dropped));
+    endtask
   endclass
 
   function automatic bit traffic_done();
@@ -625,7 +643,7 @@ module tb_bond_lane;
       // Half the error frames leave soon after the pair's start, often before the framers reach
       // its end, and half much later
       if (pairs[started].error) begin
-        if (errors_ahead || $urandom_range(1, 0) == 0) begin
+        if (errors_ahead || (!errors_late && $urandom_range(1, 0) == 0)) begin
           schedule_frame(started, $urandom_range(error_delay_max, 0));
         end else begin
           schedule_frame(started, $urandom_range(400, 50));
@@ -833,6 +851,7 @@ module tb_bond_lane;
     lane_test::random_phase(random_pairs, 1'b0);
     lane_test::owed_phase(1);
     lane_test::owed_phase(0);
+    lane_test::late_error_phase();
 
     $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
              written_flags, error_frames, owed_frames, error_flags_dropped);
