@@ -1,9 +1,10 @@
 // Framer of one LLR lane, which delivers exactly N slots per pair with tlast on the last.
-// A pair starts when its N heads the length FIFO, and its first slot leaves in the same cycle, so
-// pairs follow each other without a bubble. Lane slots pass until the lane's tlast or slot N - 1
-// and zero slots pad an early packet, while after a missing tlast, or after the single zero slot of
-// an N out of range, the lane is dropped through its next tlast. The pair's flags go out with its
-// last slot, which waits for room in the flag FIFO.
+// Lane slots pass until the lane's tlast or slot N - 1 and zero slots pad an early packet, while
+// after a missing tlast, or after the single zero slot of an N out of range, the lane is dropped
+// through its next tlast. A pair starts with its first slot, without a bubble, once its N heads the
+// length FIFO and the flag FIFO, which only this framer pushes, has room for the pair's flags. A
+// wait at the last slot instead would stop the instances inside a frame, and the frames ahead,
+// whose tlasts free the FIFO, could then never leave.
 module hv_bond_framer
   import hv_pkg::*;
   import hv_bond_pkg::*;
@@ -78,7 +79,7 @@ module hv_bond_framer
             length_pop = 1'b1;
             phase_next = PHASE_DROP;
           end
-        end else if (length_valid && slot_valid && out_ready) begin
+        end else if (length_valid && slot_valid && out_ready && flags.room) begin
           emit = 1'b1;
           slot_pop = 1'b1;
           length_pop = 1'b1;
@@ -88,7 +89,7 @@ module hv_bond_framer
       end
 
       PHASE_PASS: begin
-        if (slot_valid && out_ready && (!final_slot || flags.room)) begin
+        if (slot_valid && out_ready) begin
           emit = 1'b1;
           emit_last = final_slot;
           slot_pop = 1'b1;
@@ -103,7 +104,7 @@ module hv_bond_framer
       end
 
       PHASE_PAD: begin
-        if (out_ready && (!final_slot || flags.room)) begin
+        if (out_ready) begin
           emit = 1'b1;
           emit_zero = 1'b1;
           emit_last = final_slot;

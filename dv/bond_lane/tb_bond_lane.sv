@@ -72,6 +72,8 @@ module tb_bond_lane;
   logic [LANES-1:0][DEC_USER_W-1:0] lane_tuser;
   logic [BOND_DEC_USER_W-1:0] dec_out_tuser;
   logic [LANES-1:0] flag_room;
+  logic [LANES-1:0] framer_emit;
+  logic [LANES-1:0] framed_valid;
 
   // The fork of dec_desc: both length FIFOs take the pair's N in one cycle
   assign length_push = rst_n && desc_valid && lengths[0].room && lengths[1].room;
@@ -85,6 +87,7 @@ module tb_bond_lane;
     assign lengths[lane].push = length_push;
     assign lengths[lane].length = desc_length;
     assign flag_room[lane] = lane_flags[lane].room;
+    assign framed_valid[lane] = framed[lane].tvalid;
 
     hv_bond_llr_lane dut_lane (
         .clk   (clk),
@@ -94,6 +97,8 @@ module tb_bond_lane;
         .framed(framed[lane]),
         .flags (lane_flags[lane])
     );
+
+    assign framer_emit[lane] = dut_lane.framer.emit;
   end
 
   hv_bond_join dut_join (
@@ -427,7 +432,7 @@ module tb_bond_lane;
       if (tready_seen_low[1-lead]) fail($sformatf("lane %0d behind saw tready low", 1 - lead));
     endtask
 
-    // Short pairs with dec_out held, until both framers wait with a full flag FIFO
+    // Short pairs with dec_out held, until both framers wait before a pair with a full flag FIFO
     static task automatic flag_fill_phase();
       int unsigned waiting;
 
@@ -440,7 +445,7 @@ module tb_bond_lane;
           framing[lane] = random_framing();
           extra[lane]   = random_extra(SHORT_PAIR, framing[lane]);
         end
-        // The pair that waits ends on a lane slot on lane 0 and on a pad on lane 1
+        // The pair that waits to start ends on a lane slot on lane 0 and on a pad on lane 1
         if (pair == FLAG_FIFO_DEPTH) begin
           framing[0] = FRAMING_EXACT;
           framing[1] = FRAMING_EARLY;
@@ -451,7 +456,7 @@ module tb_bond_lane;
 
       hold_out = 1'b1;
       while (passed == 0 || cycle - last_pass < STALL_CYCLES) @(posedge clk);
-      waiting = FLAG_FIFO_DEPTH * SHORT_PAIR + SHORT_PAIR - 1;
+      waiting = FLAG_FIFO_DEPTH * SHORT_PAIR;
       if (passed_lasts != FLAG_FIFO_DEPTH || passed != waiting) begin
         fail($sformatf(
              "framers stopped after %0d slot pairs and %0d pairs, not %0d and %0d",
@@ -462,6 +467,7 @@ module tb_bond_lane;
              ));
       end
       if (flag_room != '0) fail("flag FIFOs not full while held");
+      if (framed_valid != '0) fail("a framer started the pair that waits for room");
       hold_out = 1'b0;
       out_ready_percent = 70;
       wait_done("flag FIFOs full");
@@ -750,8 +756,12 @@ module tb_bond_lane;
         lane_test::fail("flags written without a transfer on dec_out");
       end
 
+      // A framer takes a slot only while its flag FIFO has room, so every pair that starts can end
       for (int lane = 0; lane < LANES; lane++) begin
         if (!flag_room[lane]) flag_full_seen |= 1 << lane;
+        if (framer_emit[lane] && !flag_room[lane]) begin
+          lane_test::fail($sformatf("lane %0d framer took a slot with its flag FIFO full", lane));
+        end
       end
       // Pairs the status merge owes each lane
       owed_now[0] = 32'(dut_status.g_lane[0].owed_count_q);

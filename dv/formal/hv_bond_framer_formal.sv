@@ -1,5 +1,5 @@
 // Formal harness of hv_bond_framer: slots per pair, tlast, padding, drops, flags and progress, with
-// free FIFO heads that hold until popped
+// free FIFO heads that hold until popped and a flag FIFO that fills only with the framer's pushes
 module hv_bond_framer_formal
   import hv_pkg::*;
   import hv_bond_pkg::*;
@@ -77,10 +77,22 @@ module hv_bond_framer_formal
     held_length_q <= length;
   end
 
+  // The flag FIFO's room falls only after a push, because the framer is its only source. It may
+  // rise in any cycle, as the status merge pops.
+  logic past_room_q;
+  logic past_push_q;
+
+  always_ff @(posedge clk) begin
+    past_room_q <= flags_room;
+    if (!rst_n) past_push_q <= 1'b0;
+    else past_push_q <= flags.push;
+  end
+
   always_comb begin
     if (started_q && past_rst_n_q && rst_n) begin
       if (slot_held_q) assume (slot_valid && slot_data == held_data_q && slot_last == held_last_q);
       if (length_held_q) assume (length_valid && length == held_length_q);
+      if (past_room_q && !past_push_q) assume (flags_room);
     end
   end
 
@@ -150,13 +162,6 @@ module hv_bond_framer_formal
   end
 
   // Reachability, for the cover task
-  logic past_push_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) past_push_q <= 1'b0;
-    else past_push_q <= flags.push;
-  end
-
   always_comb begin
     if (rst_n) begin
       cover_early_pair : cover (flags.push && flags.flags.early);
@@ -165,6 +170,9 @@ module hv_bond_framer_formal
       cover_drop_ends : cover (slot_pop && !emit && slot_last);
       cover_out_of_range : cover (length_pop && !length_in_range);
       cover_back_to_back : cover (past_push_q && length_pop && length_in_range);
+      cover_start_waits :
+      cover (past_push_q && !open_q && length_valid && length_in_range && slot_valid && out_ready
+          && !flags_room);
     end
   end
 
@@ -200,17 +208,20 @@ module hv_bond_framer_formal
       // Flags
       flags_once_per_pair : assert (flags.push == (emit && expect_last));
       flags_push_has_room : assert (!flags.push || flags_room);
+      start_with_room : assert (!length_pop || flags_room);
+      room_held_in_pair : assert (!open_q || sent_q >= slots_q || flags_room);
       flags_match_lane :
       assert (!flags.push || (flags.flags.early == (pair_in_range && lane_done)
           && flags.flags.missing == (pair_in_range && !lane_done && !slot_last)));
 
       // Progress
       start_progress :
-      assert (open_q || !length_valid || !out_ready || !(length_in_range ? slot_valid : flags_room)
-          || emit);
+      assert (open_q || !length_valid || !out_ready || !flags_room || (length_in_range
+          && !slot_valid) || emit);
+      // Inside a pair, the last slot included, the flag FIFO's room plays no part
       pass_progress :
       assert (!open_q || sent_q >= slots_q || (in_range_q && !lane_done_q && !slot_valid)
-          || !out_ready || (sent_q == slots_q - 1'b1 && !flags_room) || emit);
+          || !out_ready || emit);
       drop_progress :
       assert (!open_q || sent_q != slots_q || lane_done_q || !slot_valid || slot_pop);
 

@@ -164,6 +164,15 @@ module hv_bond_framer_checker
   assert property (flags_push |-> flags_room)
   else $error("flags pushed into a full flag FIFO");
 
+  start_with_room :
+  assert property (length_pop |-> flags_room)
+  else $error("pair started without room for its flags");
+
+  // Only this framer pushes its flag FIFO, so the room taken at a pair's start holds to its end
+  room_held_in_pair :
+  assert property (open_q && sent_q < slots_q |-> flags_room)
+  else $error("flag FIFO filled while a pair's slots were still to come");
+
   flags_match_lane :
   assert property (flags_push |-> flags_flags.early == (pair_in_range && lane_done)
       && flags_flags.missing == (pair_in_range && !lane_done && !slot_last))
@@ -171,13 +180,14 @@ module hv_bond_framer_checker
 
   // Progress: with room downstream and the input at hand, the framer moves in every cycle
   start_progress :
-  assert property (!open_q && length_valid && out_ready && (length_in_range ? slot_valid :
-      flags_room) |-> emit)
+  assert property (!open_q && length_valid && out_ready && flags_room && (!length_in_range ||
+      slot_valid) |-> emit)
   else $error("pair ready to start but not started");
 
+  // Inside a pair the flag FIFO's room plays no part, so the framer never waits for it there
   pass_progress :
   assert property (open_q && sent_q < slots_q && (!(in_range_q && !lane_done_q) || slot_valid)
-      && out_ready && (sent_q != slots_q - 1'b1 || flags_room) |-> emit)
+      && out_ready |-> emit)
   else $error("slot ready to go but not emitted");
 
   drop_progress :
