@@ -579,10 +579,11 @@ see the same tvalid and take the transfer in the same cycle. Every tready of
 A lane's framer takes slots from the head of its deskew FIFO and N from the
 head of its length FIFO, and writes one slot per cycle into its output
 register, a lane slot or a zero slot. A pair starts in the cycle after the
-previous pair's last slot, with no bubble, as long as its N has arrived. The
-join is an AND of the two output registers' valid bits and the instances'
-treadys. The flags of a pair are pushed into the lane's flag FIFO with the
-pair's last slot, which waits while that FIFO is full. ``hv_bond_status`` pops
+previous pair's last slot, with no bubble, as long as its N has arrived and
+the lane's flag FIFO has room. The join is an AND of the two output registers'
+valid bits and the instances' treadys. The flags of a pair are pushed into the
+lane's flag FIFO with the pair's last slot, which never waits for that FIFO,
+because the pair started only with room for its flags. ``hv_bond_status`` pops
 both flag FIFOs on every tlast beat of ``dec_out`` and ORs the flags into the
 lanes' halves of tuser. An error frame can leave before a lane has framed its
 pair, because the instances emit it without waiting for the slots. The status

@@ -213,9 +213,15 @@ option, add one to the lane's counters. A flag that is dropped with an error
 frame is neither counted nor raised. The error frame of an invalid descriptor
 can leave on ``dec_out`` before a lane has delivered that pair's slots, and the
 pair's flags are then discarded when they arrive. The instances see no framing error, so
-their own TLAST_EARLY, TLAST_MISSING, DEC_EARLY and DEC_MISSING stay zero. A
-framer waits at the end of a pair while its flag FIFO holds 64 pairs, which
-only a long run of short or error frames in flight reaches.
+their own TLAST_EARLY, TLAST_MISSING, DEC_EARLY and DEC_MISSING stay zero.
+
+A framer starts a pair only while its flag FIFO has room for the pair's
+flags, and it waits before the pair's first slot while the FIFO holds 64
+pairs, which only a long run of short or error frames in flight reaches.
+Nothing else pushes into that FIFO, so the flags always fit when the last slot
+comes. A wait at the last slot would stop the instances inside that frame,
+and the frames ahead of it, whose last beats pop the FIFOs, would then never
+leave.
 
 Output streams
 --------------
