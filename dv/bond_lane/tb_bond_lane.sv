@@ -73,6 +73,8 @@ module tb_bond_lane;
   logic [LANES-1:0][DEC_USER_W-1:0] lane_tuser;
   logic [BOND_DEC_USER_W-1:0] dec_out_tuser;
   logic [LANES-1:0] flag_room;
+  logic [LANES-1:0] framer_emit;
+  logic [LANES-1:0] framed_valid;
 
   // The fork of dec_desc: both length FIFOs take the pair's N in one cycle
   assign length_push = rst_n && desc_valid && lengths[0].room && lengths[1].room;
@@ -86,6 +88,7 @@ module tb_bond_lane;
     assign lengths[lane].push = length_push;
     assign lengths[lane].length = desc_length;
     assign flag_room[lane] = lane_flags[lane].room;
+    assign framed_valid[lane] = framed[lane].tvalid;
 
     hv_bond_llr_lane dut_lane (
         .clk   (clk),
@@ -95,6 +98,8 @@ module tb_bond_lane;
         .framed(framed[lane]),
         .flags (lane_flags[lane])
     );
+
+    assign framer_emit[lane] = dut_lane.framer.emit;
   end
 
   hv_bond_join dut_join (
@@ -148,6 +153,7 @@ module tb_bond_lane;
   int unsigned error_delay_max;
   bit errors_ahead;
   int unsigned error_release;
+  bit errors_late;
 
   // Progress and observations
   int unsigned errors;
@@ -364,6 +370,7 @@ module tb_bond_lane;
       error_delay_max = 4;
       errors_ahead = 1'b0;
       error_release = 0;
+      errors_late = 1'b0;
       owed_most = '{default: 0};
     endtask
 
@@ -436,7 +443,7 @@ module tb_bond_lane;
       if (tready_seen_low[1-lead]) fail($sformatf("lane %0d behind saw tready low", 1 - lead));
     endtask
 
-    // Short pairs with dec_out held, until both framers wait with a full flag FIFO
+    // Short pairs with dec_out held, until both framers wait before a pair with a full flag FIFO
     static task automatic flag_fill_phase();
       int unsigned waiting;
 
@@ -449,7 +456,7 @@ module tb_bond_lane;
           framing[lane] = random_framing();
           extra[lane]   = random_extra(SHORT_PAIR, framing[lane]);
         end
-        // The pair that waits ends on a lane slot on lane 0 and on a pad on lane 1
+        // The pair that waits to start ends on a lane slot on lane 0 and on a pad on lane 1
         if (pair == FLAG_FIFO_DEPTH) begin
           framing[0] = FRAMING_EXACT;
           framing[1] = FRAMING_EARLY;
@@ -460,7 +467,7 @@ module tb_bond_lane;
 
       hold_out = 1'b1;
       while (passed == 0 || cycle - last_pass < STALL_CYCLES) @(posedge clk);
-      waiting = FLAG_FIFO_DEPTH * SHORT_PAIR + SHORT_PAIR - 1;
+      waiting = FLAG_FIFO_DEPTH * SHORT_PAIR;
       if (passed_lasts != FLAG_FIFO_DEPTH || passed != waiting) begin
         fail($sformatf(
              "framers stopped after %0d slot pairs and %0d pairs, not %0d and %0d",
@@ -471,6 +478,7 @@ module tb_bond_lane;
              ));
       end
       if (flag_room != '0) fail("flag FIFOs not full while held");
+      if (framed_valid != '0) fail("a framer started the pair that waits for room");
       hold_out = 1'b0;
       out_ready_percent = 70;
       wait_done("flag FIFOs full");
@@ -615,6 +623,22 @@ module tb_bond_lane;
         fail("pairs still owed after the last pair");
       end
     endtask
+
+    // Error frames that leave long after both lanes have pushed their pairs' flags, so the status
+    // merge drops lane 0's early and missing flags
+    static task automatic late_error_phase();
+      int unsigned dropped_before = error_flags_dropped;
+      int unsigned dropped;
+
+      reset_units(2);
+      errors_late = 1'b1;
+      add_pair(SHORT_PAIR, FRAMING_EARLY, FRAMING_MISSING, 5, 2, 1'b1);
+      add_pair(SHORT_PAIR, FRAMING_MISSING, FRAMING_EXACT, 1, 0, 1'b1);
+      add_pair(SHORT_PAIR, FRAMING_EXACT, FRAMING_EARLY, 0, 7, 1'b0);
+      wait_done("error frames after their flags");
+      dropped = error_flags_dropped - dropped_before;
+      if (dropped != 2) fail($sformatf("%0d error frames dropped flags, not 2", dropped));
+    endtask
   endclass
 
   function automatic bit traffic_done();
@@ -687,7 +711,7 @@ module tb_bond_lane;
       // Half the error frames leave soon after the pair's start, often before the framers reach
       // its end, and half much later
       if (pairs[started].error) begin
-        if (errors_ahead || $urandom_range(1, 0) == 0) begin
+        if (errors_ahead || (!errors_late && $urandom_range(1, 0) == 0)) begin
           held = cycle < error_release ? error_release - cycle : 0;
           schedule_frame(started, held + $urandom_range(error_delay_max, 0));
         end else begin
@@ -795,8 +819,12 @@ module tb_bond_lane;
         lane_test::fail("flags written without a transfer on dec_out");
       end
 
+      // A framer takes a slot only while its flag FIFO has room, so every pair that starts can end
       for (int lane = 0; lane < LANES; lane++) begin
         if (!flag_room[lane]) flag_full_seen |= 1 << lane;
+        if (framer_emit[lane] && !flag_room[lane]) begin
+          lane_test::fail($sformatf("lane %0d framer took a slot with its flag FIFO full", lane));
+        end
       end
       // Pairs the status merge owes each lane
       owed_now[0] = 32'(dut_status.g_lane[0].owed_count_q);
@@ -918,6 +946,7 @@ module tb_bond_lane;
     lane_test::owed_phase(0);
     lane_test::owed_apart_phase(1);
     lane_test::owed_apart_phase(0);
+    lane_test::late_error_phase();
 
     $display("%0d flags written, %0d error frames, %0d before their flags, %0d dropping flags",
              written_flags, error_frames, owed_frames, error_flags_dropped);
