@@ -204,6 +204,13 @@ falls, 66 in the deskew FIFO and one in the framer's output register. The
 deskew FIFO holds 66 slots, the 64 of skew and two that cover the slot in
 flight and the registered room.
 
+The two LLR lanes must be driven as separate streams, so a source offers a
+lane's slots whatever the other lane's tready is. While a lane's framer pads
+an early packet it takes nothing from that lane, whose deskew FIFO then fills
+with the next packet and drops its tready, and the pair goes on only with the
+other lane's slots. A source that held one lane back until the other was ready
+would stop both instances inside the frame.
+
 Each lane's framing flags wait in a flag FIFO of 64 pairs. They are written
 into that lane's half of ``dec_out_tuser`` (TLAST_EARLY is bit 18, TLAST_MISSING
 bit 19) on the pair's last beat, unless the lane's frame is the error frame of

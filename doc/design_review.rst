@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Every fault below was shown with a failing
-case, and the plan was fixed before the RTL was written. The last column names
+case, and the plan was fixed before the RTL was written, except row 30, which
+a review of the bonded block's RTL found. The last column names
 the test or run that covers each case. A case whose test has not landed yet
 says so.
 
@@ -454,3 +455,22 @@ data.
        ECC_FATAL in lane 1 alone, seen through the broadcast window.
        ``make test-tb_bond_layout_lockstep``: LOCKSTEP_FAULT from a forced
        input, then reset and exact pairs.
+   * - 30
+     - 64 descriptors with N out of range, back to back, then one good pair.
+       Their error frames cost the instances a few cycles each, so all 64
+       are in flight within one decoder latency and their flags fill both
+       flag FIFOs. The good pair's framers then wait at its last slot for
+       room, the instances' schedulers stop inside that frame for want of a
+       slot, the error frames ahead never leave to pop the FIFOs, and the
+       block hangs with no lockstep fault.
+     - high
+     - A framer starts a pair only while its flag FIFO has room for the
+       pair's flags. It is the FIFO's only source, so the last slot never
+       waits, and while a framer waits before a pair the instances advance
+       between frames and drain.
+     - ``make test-tb_bond_layout_flags_full``: more error pairs than the
+       flag FIFO holds, then good pairs, with the outputs ready, with
+       ``dec_out`` held and with skewed lanes. The framer proof
+       (``make formal-bond_framer``) and the lane test
+       (``make test-bond_lane``), which fails if a framer takes a slot while
+       its flag FIFO is full.
