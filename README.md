@@ -230,7 +230,7 @@ slow corner and 3.125 ns.
 | the same for the irregular 5/6 profile `k18_m64_irr`, three entries absent (requirement: within 0.3 dB) | model 2.912 dB, BP 3.021 dB, the model 0.109 dB ahead | `make model-accuracy` |
 | FER 1e-2 of the irregular 5/6 profile against the regular one it was cut from (no target) | 0.21 dB worse on the model (2.912 against 2.700 dB), 0.40 dB worse on BP | `make model-accuracy` |
 | `hv_stage` at full size, with stage gating | 747,002 cells, 128,171 um2, slack +161 ps with window memory ECC; 696,740 cells, 107,050 um2, slack +123 ps without; the least path is the advance's fan-out into the window banks' write enables, as before gating (728,569 cells, 125,801 um2, +208 ps with ECC before gating) | `make synth-hv_stage`, `make synth-no_ecc` |
-| top at full size, stages apart, with the mark channels | 317,350 cells, 53,224 um2, slack +315 ps with ECC, on the last stage's record into the syndrome unit's reliabilities; 316,737 cells, 53,079 um2, slack +350 ps without; the channel registers have +2,434 ps | `make synth`, `make synth-no_ecc` |
+| top at full size, stages apart, with the mark channels and the shared APB completer and interrupt unit | 317,340 cells, 53,228 um2, slack +170 ps with ECC, on the last stage's record into the syndrome unit's reliabilities (+315 ps before the register file took the shared units); 316,565 cells, 53,036 um2, slack +316 ps without, on the encoder gearbox's slot walk into a parity history read; the channel registers have +2,434 ps | `make synth`, `make synth-no_ecc` |
 | stage gating, 5/6 profile `k18_m64`, N = 256, 5,000 frames per point (requirement: loss at FER 1e-2 within 0.05 dB) | FER 1e-2 at 3.262 dB with gating on and off, loss 0.000 dB, no frame decoded differently | `make gating-figures` |
 | stages run per frame and stage-slots skipped with gating, the same profile and N, 2,000 frames per point (no target) | 11.69 stages and 2.56% skipped at 3.26 dB (the FER 1e-2 point); 9.86 stages and 17.80% skipped at 3.50 dB | `make gating-figures` |
 | stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 288,653,438 gated against 291,121,706 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,150,158 against 102,701,166 (-9.3%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "gate switching" lines of the log; the test fails unless the gated frames toggle fewer bits and skip the stage-slots that the model gives them) |
@@ -245,7 +245,7 @@ slow corner and 3.125 ns.
 | `hv_regs` at full size, with the ECC registers, STAGES_SKIPPED and the shared APB completer and interrupt unit | 64,426 cells, 10,633 um2, slack +947 ps | `make synth-hv_regs` |
 | `hv_frame_sched` at full size, with the frame numbers | 13,233 cells, 1,934 um2, slack +1,001 ps | `make synth-hv_frame_sched` |
 | other units at full size | every unit meets 3.125 ns (least slack +30 ps, `hv_shift_net` alone) | `make synth-UNIT` |
-| window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,093 um2 of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
+| window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,121 um2 with stage gating (the `hv_stage` row above), +21,093 um2 before gating, of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
 | layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation, setup and hold slack positive at both corners, and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `bond_lane_top` +1,275.1/+50.0, +1,582.3/+25.7 (18,736 cells, 8 macros), with a second hold repair behind its clock tree that may add buffers up to half its cells (`syn/hold_repair.tcl`); `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,193.4/+30.1, +1,543.2/+34.6 (1,633 cells, with the shared APB completer and interrupt unit and the bridge's 34 new registers, `make pnr-hv_bond_control_alone equiv-hv_bond_control_alone`). `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7), and `hv_regs` once more with the shared APB completer and interrupt unit (+670.3/+49.2, +1,615.5/+23.0, 80,862 cells, 4 macros) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
@@ -388,7 +388,8 @@ Known issues, none of which corrupts data or hangs the block (details in
 - The top's synthesis margin at full size moves with unrelated logic: +115 ps
   before window memory ECC on the encoder's K select into its rotators, +362 ps
   with ECC and +380 ps without it, with the encoder unchanged. Synthesis merges
-  copies of that register.
+  copies of that register. With the shared APB completer and interrupt unit in
+  the register file, the same last-stage path fell from +315 to +170 ps.
 - The layout build cannot have a frame with N ≤ m_s (memory at most 31, frames
   of 32 slots or more), so irregular frames of that kind run in the full build
   only.
