@@ -32,6 +32,9 @@ interface tb_bond_if
   // Inside the status merge: pairs whose error frame left before the lane pushed their flags
   logic [LANES-1:0][$clog2(FLAG_FIFO_DEPTH+1)-1:0] owed_pairs;
 
+  // Inside the status merge: pairs whose flags wait in each lane's flag FIFO
+  logic [LANES-1:0][$clog2(FLAG_FIFO_DEPTH+1)-1:0] flag_pairs;
+
   // Forces on lane 1's inputs, which break lockstep: held low while set
   logic force_lane1_dec_out_tready;
   logic force_lane1_llr_tvalid;

@@ -33,6 +33,9 @@ package tb_bond_pkg;
   localparam int unsigned ENC_OUT_SLACK = hv_bond_pkg::ENC_OUT_SLACK;
   localparam int unsigned SHELL_LLR_LATENCY = hv_bond_pkg::SHELL_LLR_LATENCY;
 
+  // Pairs whose framing flags each lane's status merge holds
+  localparam int unsigned FLAG_FIFO_DEPTH = hv_bond_pkg::FLAG_FIFO_DEPTH;
+
   // Shell model: framing of a lane job's packet and the merged status of a pair
   import "DPI-C" function int tb_bond_lane_finish(
     input  int id,

@@ -126,9 +126,13 @@ module tb_bond_top
 `ifdef HV_NETLIST
   // The shell's netlist keeps no name of the status merge's counts
   assign bond.owed_pairs = '0;
+  assign bond.flag_pairs = '0;
 `else
   assign bond.owed_pairs = {
     dut.u_status.g_lane[1].owed_count_q, dut.u_status.g_lane[0].owed_count_q
+  };
+  assign bond.flag_pairs = {
+    dut.u_status.g_lane[1].flag_fifo.count, dut.u_status.g_lane[0].flag_fifo.count
   };
 `endif
 
