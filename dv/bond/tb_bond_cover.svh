@@ -62,6 +62,7 @@ class tb_bond_cover;
   protected int owed_before[2];
   protected longint unsigned frames_left;
   protected bit behind_before[2];
+  protected bit full_before[2];
 
   function new(tb_bond_env environment);
     string cases[4] = '{"exact", "early", "missing", "out_of_range"};
@@ -81,6 +82,7 @@ class tb_bond_cover;
       add_point($sformatf("window_lane%0d_inject", lane));
       add_point($sformatf("status_owed_lane%0d", lane));
       add_point($sformatf("error_frames_ahead_lane%0d", lane));
+      add_point($sformatf("flag_fifo_full_lane%0d", lane));
     end
     add_point("window_broadcast_inject_refused");
     add_point("window_lane_write_refused");
@@ -135,6 +137,7 @@ class tb_bond_cover;
       enc_out_lane(lane);
       owed(lane);
       behind(lane);
+      flags_full(lane);
     end
     pairs();
   endfunction
@@ -158,6 +161,7 @@ class tb_bond_cover;
       reach_watch[lane] = 0;
       owed_before[lane] = 0;
       behind_before[lane] = 1'b0;
+      full_before[lane] = 1'b0;
     end
     frames_left = 0;
     dec_in_flight = 1'b0;
@@ -393,6 +397,13 @@ class tb_bond_cover;
     bit now = frames_left >= framing[lane].done + 2;
     if (now && !behind_before[lane]) hit($sformatf("error_frames_ahead_lane%0d", lane));
     behind_before[lane] = now;
+  endfunction
+
+  // A lane's flag FIFO holding FLAG_FIFO_DEPTH pairs, counted once each time it fills
+  protected function void flags_full(int lane);
+    bit now = int'(bond.flag_pairs[lane]) == FLAG_FIFO_DEPTH;
+    if (now && !full_before[lane]) hit($sformatf("flag_fifo_full_lane%0d", lane));
+    full_before[lane] = now;
   endfunction
 
   // One coded lane holding its tready low while it has a slot: for 64 cycles while the other
