@@ -57,6 +57,7 @@ class tb_bond_tests;
       "skew": test_skew();
       "framing": test_framing();
       "invalid": test_invalid();
+      "flags_full": test_flags_full();
       "latency": test_latency();
       "throughput": test_throughput();
       "xstart": test_xstart();
@@ -573,6 +574,87 @@ class tb_bond_tests;
     foreach (env.lane_dec_out[lane]) env.lane_dec_out[lane].stall.paused = 1'b0;
     foreach (env.lane_soft_out[lane]) env.lane_soft_out[lane].stall.paused = 1'b0;
     random_stalls(20, 4);
+  endtask
+
+  // Full flag FIFOs
+
+  // Runs of invalid descriptors with N out of range and a one-slot packet on each lane, back to
+  // back, then good pairs and one with framing errors on both lanes. The error frames are cheap
+  // enough that more pairs than a flag FIFO holds are in flight inside one decoder latency. The
+  // first run has exactly FLAG_FIFO_DEPTH invalid pairs, so that a good pair is the next to wait,
+  // and the others have more, so that invalid pairs wait too: with every output ready, with
+  // dec_out held past the decoder latency and then released, and with each lane late in turn.
+  task test_flags_full();
+    int count = frames == 0 ? FLAG_FIFO_DEPTH + 6 : frames;
+    int latency = env.pairs.latency_expected;
+    env.setup_tables(PROFILES - 1);
+    env.all_stalls(0, 1);
+    flags_full_run("every output ready", FLAG_FIFO_DEPTH, 0, 0, 0);
+    flags_full_run("every output ready", count, 0, 0, 0);
+    flags_full_run("dec_out held", count, 3 * latency, 0, 0);
+    flags_full_run("lane 1 late", count, 0, 0, 2 * latency);
+    flags_full_run("lane 0 late", count, 0, 1, DESKEW_SLACK / 2);
+  endtask
+
+  // One run: dec_out held for hold cycles after the pairs are queued, or the lane behind the
+  // lane ahead started late cycles after it. Every pair must leave and be checked.
+  protected task flags_full_run(string name, int invalid, int hold, int ahead, int late);
+    localparam int GOOD = 5;
+    int lengths[4] = '{0, MIN_FRAME - 1, MAX_FRAME + 1, (1 << FRAME_LEN_W) - 1};
+    int errors = env.pairs.error_pairs;
+    int decoded = env.pairs.decoded_pairs;
+    int most[LANES] = '{0, 0};
+    int profile;
+    int length;
+    bit done = 1'b0;
+    $display("cycle %0d: %s: %0d invalid pairs, then %0d good pairs and a framing error pair",
+             lane0.cycle, name, invalid, GOOD);
+
+    // Pairs, held outputs and late lanes
+    fork
+      begin
+        if (hold > 0) foreach (env.lane_dec_out[lane]) env.lane_dec_out[lane].stall.paused = 1'b1;
+        if (late > 0) env.pause_lanes(1'b1);
+        for (int n = 0; n < invalid; n++) begin
+          profile = enabled_profile();
+          length  = lengths[random.below(4)];
+          env.submit_pair(env.make_pair(
+                          profile, length, 0, CHANNEL_GARBAGE, 0.0, SHAPE_ANY, 1, SHAPE_ANY, 1));
+        end
+        for (int n = 0; n < GOOD; n++) begin
+          if (n == GOOD - 2) env.submit_pair(framed_pair(SHAPE_EARLY, SHAPE_MISSING));
+          env.submit_pair(good_pair(-1, env.random_size()));
+        end
+        if (hold > 0) begin
+          env.cycles(hold);
+          foreach (env.lane_dec_out[lane]) env.lane_dec_out[lane].stall.paused = 1'b0;
+        end
+        if (late > 0) env.skew_lanes(ahead, late);
+        env.drain();
+        done = 1'b1;
+      end
+      while (!done) begin
+        foreach (most[lane])
+        if (int'(bond.flag_pairs[lane]) > most[lane]) most[lane] = int'(bond.flag_pairs[lane]);
+        env.cycles(1);
+      end
+    join
+
+    // Every pair out
+    $display(
+        "cycle %0d: %s: flag FIFOs held at most %0d and %0d pairs, %0d error pairs and %0d decoded pairs checked",
+        lane0.cycle, name, most[0], most[1], env.pairs.error_pairs - errors,
+        env.pairs.decoded_pairs - decoded);
+    if (env.pairs.error_pairs - errors != invalid || env.pairs.decoded_pairs - decoded != GOOD + 1)
+      env.shared.error($sformatf(
+                       "%s: %0d error pairs and %0d decoded pairs checked, %0d and %0d sent",
+                       name,
+                       env.pairs.error_pairs - errors,
+                       env.pairs.decoded_pairs - decoded,
+                       invalid,
+                       GOOD + 1
+                       ));
+    env.check_counters();
   endtask
 
   // Latency

@@ -28,7 +28,8 @@ tb_bond.bond_options_off.profiles := layout
 
 # Test and seed of every run per build
 TB_BOND_RUNS_bond := throughput:201
-TB_BOND_RUNS_bond_layout := random:211 skew:212 framing:213 invalid:214 latency:215
+TB_BOND_RUNS_bond_layout := random:211 skew:212 framing:213 invalid:214 latency:215 \
+  flags_full:216
 TB_BOND_RUNS_bond_options_off := random:221
 
 # $(call tb_bond_profiles,BUILD)
@@ -109,8 +110,8 @@ TB_BOND_COVER_LOGS = $(foreach build,$(TB_BOND_BUILDS), \
     $(BUILD)/$(tb_bond.$(build).prefix)$(word 1,$(subst :, ,$(run)))/$(word 2,$(subst :, ,$(run))).log))
 coverage: COVERAGE_LOGS += $(TB_BOND_COVER_LOGS)
 
-# Every run prints each of its points, even at zero, and the owed-pair points are also expected by
-# name, so that a run that stopped printing them fails as well
+# Every run prints each of its points, even at zero, and the owed-pair and full flag FIFO points
+# are also expected by name, so that a run that stopped printing them fails as well
 TB_BOND_COVER_EXPECTED := status_owed_lane0 status_owed_lane1 error_frames_ahead_lane0 \
-  error_frames_ahead_lane1
+  error_frames_ahead_lane1 flag_fifo_full_lane0 flag_fifo_full_lane1
 coverage: COVERAGE_EXPECTED += $(TB_BOND_COVER_EXPECTED)
