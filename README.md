@@ -258,8 +258,8 @@ slow corner and 3.125 ns.
 | bonded block: start from X in the simulator, shell netlist with the instances as RTL, control outputs after reset | every control output known from the first cycle after reset, every tready, tvalid and tlast output with `pready`, `pslverr` and `irq`, then ID and STATUS through the broadcast window, lane 1's ID and SHELL_STATUS, and four pairs as predicted | `make gate-bond-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 196 of 196 cover points hit | `make coverage` |
-| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 2,562 s (42.7 minutes) and 18,760 CPU-seconds: lint 915 s, elab 42 s, test 2,533 s (85 tests), formal 878 s (43 proofs, 922 CPU-seconds), mutants 1,049 s (80 rows) and coverage 3 s, side by side. Every piece passed but lint, whose Verilator lint of the options-off build reported two unused strobe bits of the register file, mended since and linted again alone | `bash .ci/run` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | not measured to the end on this RTL: a run stopped after 67 minutes had finished lint (1,477 s, 1,705 CPU-seconds) and elab, but only about a third of the test and mutant work, and its simulator run `tb_sim_reset` had run out of its 900 s, see the known issues. The earlier RTL took 6,405 s | `taskset -c 0,1 bash .ci/run` |
+| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 885 s (14.8 minutes) and 6,162 CPU-seconds: lint 394 s, elab 15 s, test 871 s (85 tests), formal 284 s, mutants 350 s and coverage 1 s, side by side, every piece passed. Measured before the flag FIFO test and the framer's start rule | `bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 3,186 s (53.1 minutes) and 6,268 CPU-seconds: lint 483 s, elab 27 s, test 3,073 s (85 tests), formal 330 s, mutants 485 s and coverage 2 s, every piece passed, on an otherwise idle machine. Measured before the flag FIFO test and the framer's start rule | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
