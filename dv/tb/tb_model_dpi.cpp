@@ -116,6 +116,33 @@ int next_job = 1;
 // Toggled datapath register bits of all stages, by the GATE of each stage's newest frame
 unsigned long long switching[2];
 
+// Slot tag fields as a stage's watch module reports them
+struct SlotReport {
+  int valid = 0;
+  int last = 0;
+  int index = 0;
+};
+
+// The first injection taken and the last stop since the testbench cleared them, from the watch
+// module of every stage
+struct EccTake {
+  int count = 0;
+  int window = 0;
+  int entry = 0;
+  SlotReport slot;
+};
+
+struct EccStop {
+  int count = 0;
+  SlotReport check;
+  SlotReport write;
+  int banks = 0;
+  std::vector<svBitVecVal> claimed;
+};
+
+EccTake ecc_take;
+EccStop ecc_stop;
+
 uint64_t splitmix(uint64_t *state) {
   uint64_t z = (*state += 0x9e3779b97f4a7c15ULL);
   z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
@@ -1180,5 +1207,54 @@ void tb_switching_add(int gate, unsigned long long bits) { switching[gate != 0] 
 unsigned long long tb_switching(int gate) { return switching[gate != 0]; }
 
 void tb_switching_clear() { switching[0] = switching[1] = 0; }
+
+// Injections taken and stops, reported by the watch module of every stage
+
+void tb_ecc_take_add(int window, int entry, int valid, int last, int index) {
+  if (ecc_take.count++ > 0) return;
+  ecc_take.window = window;
+  ecc_take.entry = entry;
+  ecc_take.slot = {valid, last, index};
+}
+
+void tb_ecc_stop_add(int check_valid, int check_last, int check_index, int write_valid, int write_last,
+                     int write_index, int banks, const svBitVecVal *claimed) {
+  ecc_stop.count++;
+  ecc_stop.check = {check_valid, check_last, check_index};
+  ecc_stop.write = {write_valid, write_last, write_index};
+  ecc_stop.banks = banks;
+  ecc_stop.claimed.assign(claimed, claimed + (banks + 31) / 32);
+}
+
+void tb_ecc_watch_clear() {
+  ecc_take = EccTake();
+  ecc_stop = EccStop();
+}
+
+// Takes since the clear, with the first one's write: window or record memories, the slot's own
+// entry write, and the slot's tag
+int tb_ecc_taken(int *window, int *entry, int *valid, int *last, int *index) {
+  *window = ecc_take.window;
+  *entry = ecc_take.entry;
+  *valid = ecc_take.slot.valid;
+  *last = ecc_take.slot.last;
+  *index = ecc_take.slot.index;
+  return ecc_take.count;
+}
+
+// Stops since the clear, with the last one's slot at the check step (step 0) or the entry write
+// step (step 1)
+int tb_ecc_stopped(int step, int *valid, int *last, int *index) {
+  const SlotReport &slot = step == 0 ? ecc_stop.check : ecc_stop.write;
+  *valid = slot.valid;
+  *last = slot.last;
+  *index = slot.index;
+  return ecc_stop.count;
+}
+
+// Whether the entry write of the slot standing in the last stop claims the window bank
+int tb_ecc_stop_claims(int bank) {
+  return bank >= 0 && bank < ecc_stop.banks ? get_vector_bit(ecc_stop.claimed.data(), bank) : 0;
+}
 
 }  // extern "C"

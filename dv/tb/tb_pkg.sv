@@ -415,6 +415,23 @@ package tb_pkg;
   import "DPI-C" function longint unsigned tb_switching(input int gate);
   import "DPI-C" function void tb_switching_clear();
 
+  // Injections taken and stops that the watch modules have reported
+  import "DPI-C" function void tb_ecc_watch_clear();
+  import "DPI-C" function int tb_ecc_taken(
+    output int window,
+    output int entry,
+    output int valid,
+    output int last,
+    output int index
+  );
+  import "DPI-C" function int tb_ecc_stopped(
+    input  int step,
+    output int valid,
+    output int last,
+    output int index
+  );
+  import "DPI-C" function int tb_ecc_stop_claims(input int bank);
+
   // Text padded with spaces to a table column
   function automatic string pad(string text, int width);
     string padded = text;

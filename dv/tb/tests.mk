@@ -6,7 +6,7 @@ TB_TIMEOUT := 900
 
 # Testbench and the model library without its command-line harness
 TB_SV := dv/tb/tb_fec_if.sv dv/tb/tb_gate_watch.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/tb/tb_record_cover.sv \
-  dv/tb/tb_ecc_cover.sv
+  dv/tb/tb_ecc_cover.sv dv/tb/tb_ecc_take.sv
 TB_DPI := dv/tb/tb_model_dpi.cpp $(TB_MODEL)
 # Every checker of the build, as its lint reads them
 tb_sources = $(MACRO_MODELS) $(tb.$(1).defines) -f $($(1).files) -f $($(1).checks) +incdir+dv/tb $(TB_SV)
