@@ -28,6 +28,10 @@ class tb_ecc_tests extends tb_tests;
   protected tb_dec_job owner;
   protected tb_dec_job idle_jobs[$];
 
+  // Last slot and description of the owner in a last-slot case, members for the same reason
+  protected int last_slot;
+  protected string last_frame;
+
   protected bit traffic_paused;
   protected bit traffic_stop;
   protected bit stalls_held;
@@ -560,59 +564,60 @@ class tb_ecc_tests extends tb_tests;
     inject(make_place(ECC_STAGES - 1, MEMORY_RECORD, 0, 1'b1), ARM_IDLE);
   endtask
 
-  // Injections on a frame's last slot in stage 0. A record or control injection is taken by the
-  // check record of the next frame slot to pass the check step, so the decoder must stand still
-  // with the last slot just ahead of that step. We hold the frame's last LLR slot until the next
-  // frame's descriptor is in, then send both frames back to back and hold the next frame's slot
-  // RECORD_LEAD, which stops the decoder RECORD_LEAD + 1 advances after the last slot entered.
-  // A window injection is taken by the next write of its bank, and which slot that is depends on
-  // window addresses that the ports do not show. That case still holds back the last slot itself,
-  // lets traffic resume because the bank may have no later write of that frame, and accepts any
-  // candidate as the owner.
+  // Injections on a frame's last slot in stage 0, each armed while the decoder stands with that
+  // slot at the step whose write must take it. A record or control injection is taken by the
+  // check record of the next frame slot to pass the check step. A window injection is taken by the
+  // next write of its bank, and in the advance of a slot's own entry write no tap writes back into
+  // the banks of that write, so the case picks one of them. We hold the frame's last LLR slot until
+  // the next frame's descriptor is in, then send both frames back to back and hold the next
+  // frame's slot at the lead of that step. The watch module of every stage reports the slot
+  // standing at the step and the slot whose write takes the injection, and both must be the
+  // frame's last.
   protected task last_slot_cases();
     int memories[3] = '{MEMORY_CONTROL, MEMORY_RECORD, MEMORY_WINDOW};
     place_t place;
-    bit still;
     foreach (memories[n]) begin
       place = make_place(0, memories[n], 16, 1'b0);
       quiet_decoder();
       owner = good_dec(-1, n == 0 ? SIZE_TAIL_ONLY : SIZE_BEATS);
-      if (place.memory == MEMORY_WINDOW) begin
-        env.llr.hold(owner, owner.slots - 1);
-        env.submit_dec(owner);
-        while (!env.llr.holding()) env.cycles(1);
-        wait_still(20_000, still);
-        arm(place);
-        check_still_armed(place);
-        env.llr.release_hold();
-        traffic_paused = 1'b0;
-        owner = null;
-      end else begin
-        stop_after_last_slot();
-        arm(place);
-        check_still_armed(place);
-        env.llr.release_hold();
-        stalls_held = 1'b0;
-        random_stalls(30, 8);
-      end
+      last_slot = owner.slots - 1;
+      last_frame = owner.describe();
+      tb_ecc_watch_clear();
+      stop_after_last_slot(place.memory);
+      check_stop(place);
+      tb_ecc_watch_clear();
+      arm(place);
+      check_still_armed(place);
+      env.llr.release_hold();
+      stalls_held = 1'b0;
+      random_stalls(30, 8);
       wait_applied(place);
       check_injection(place, ARM_INPUT_STALL);
+      check_last_slot_take(place);
     end
     traffic_paused = 1'b0;
   endtask
 
-  // Slots of the next frame that the decoder takes, with continuous input, before the owner's last
-  // slot stands just ahead of the check step of stage 0. The ports do not show that depth, so it
-  // was found with the cover point ecc_inject_last_slot: with 7 an earlier slot of the owner takes
-  // the injection, and with 9 the first slot of the next frame takes it and fails the owner check.
-  localparam int RECORD_LEAD = 8;
+  function string case_name(int memory);
+    if (memory == MEMORY_WINDOW) return "window";
+    if (memory == MEMORY_RECORD) return "record";
+    return "control";
+  endfunction
 
-  // The owner and a short frame behind it, with the decoder stopped RECORD_LEAD + 1 advances after
-  // the owner's last slot entered. Stalls of the LLR stream and the outputs are off until the
-  // caller draws new ones. An idle LLR cycle between the frames would let an empty slot in, and an
-  // output stall could stop the decoder with slots still in its input buffer.
-  protected task stop_after_last_slot();
+  // A slot taken off the LLR stream stands at step S of stage 0 after INGRESS_LATENCY - 1 + S
+  // advances, counting the one that takes it, because the ingress latency of the latency formula
+  // counts the cycle of the transfer. The next frame's slots make every advance but the last
+  // slot's own, so the lead is the slot of the next frame to hold back.
+  localparam int RECORD_LEAD = INGRESS_LATENCY - 2 + hv_stage_pkg::STEP_CHECK;
+  localparam int WINDOW_LEAD = INGRESS_LATENCY - 2 + hv_stage_pkg::STEP_WRITE_TAPS;
+
+  // The owner and a short frame behind it, with the decoder stopped lead + 1 advances after the
+  // owner's last slot entered. Stalls of the LLR stream and the outputs are off until the caller
+  // draws new ones. An idle LLR cycle between the frames would let an empty slot in, and an output
+  // stall could stop the decoder with slots still in its input buffer.
+  protected task stop_after_last_slot(int memory);
     tb_dec_job follower = good_dec(-1, SIZE_ONE_BEAT);
+    int lead = memory == MEMORY_WINDOW ? WINDOW_LEAD : RECORD_LEAD;
     longint unsigned start = bus.cycle;
     longint unsigned cycle;
     longint unsigned low;
@@ -629,17 +634,110 @@ class tb_ecc_tests extends tb_tests;
     wait_still(20_000, still);
     cycle = bus.cycle;
     low   = bus.advance_low;
-    env.llr.hold(follower, RECORD_LEAD);
+    env.llr.hold(follower, lead);
     while (!env.llr.holding() && bus.cycle - start < APPLY_LIMIT) env.cycles(1);
     wait_still(20_000, still);
-    if (!still || (bus.cycle - cycle) - (bus.advance_low - low) != longint'(RECORD_LEAD) + 1)
+    if (!still || (bus.cycle - cycle) - (bus.advance_low - low) != longint'(lead) + 1)
       env.shared.error($sformatf(
-                       "%0d advances for the last slot of %s and %0d slots of the next frame",
+                       "last-slot case %s: %0d advances for the last slot of %s and %0d slots of the next frame",
+                       case_name(
+                           memory
+                       ),
                        (bus.cycle - cycle) - (bus.advance_low - low),
                        owner.describe(),
-                       RECORD_LEAD
+                       lead
                        ));
   endtask
+
+  function string slot_text(int valid, int last, int index);
+    if (valid == 0) return "an empty slot";
+    if (last == 0) return $sformatf("slot %0d", index);
+    return $sformatf("slot %0d (last)", index);
+  endfunction
+
+  // The slot standing at the check step, or at the entry write step for a window case, must be
+  // the owner's last. A window case then takes a bank of that slot's entry write.
+  protected function void check_stop(ref place_t place);
+    string steps[2] = '{"check", "entry write"};
+    string standing = "no report";
+    int step = place.memory == MEMORY_WINDOW ? 1 : 0;
+    int valid;
+    int last;
+    int index;
+    int stops;
+    int banks[$];
+    stops = tb_ecc_stopped(step, valid, last, index);
+    if (stops > 0) standing = slot_text(valid, last, index);
+    if (stops == 0 || valid == 0 || last == 0 || index != last_slot)
+      env.shared.error($sformatf(
+                       "last-slot case %s: the decoder stopped with %s at the %s step of stage 0, expected the last slot %0d of %s",
+                       case_name(
+                           place.memory
+                       ),
+                       standing,
+                       steps[step],
+                       last_slot,
+                       last_frame
+                       ));
+    if (place.memory != MEMORY_WINDOW) return;
+
+    for (int bank = 0; bank < ECC_WINDOW_BANKS; bank++) begin
+      if (tb_ecc_stop_claims(bank) != 0) banks.push_back(bank);
+    end
+    if (banks.size() == 0) begin
+      env.shared.error("last-slot case window: no window bank claimed by the entry write");
+      return;
+    end
+    place.bank = banks[random.below(banks.size())];
+    place.bit0 = stored_bit(stored_bits(data_bits(MEMORY_WINDOW, place.bank)),
+                            data_bits(MEMORY_WINDOW, place.bank));
+  endfunction
+
+  // The write that took the injection must be the check record or the entry write of the owner's
+  // last slot
+  protected function void check_last_slot_take(place_t place);
+    string name = case_name(place.memory);
+    string write = "check record";
+    string wanted = "check record";
+    int window;
+    int entry;
+    int valid;
+    int last;
+    int index;
+    int takes;
+    takes = tb_ecc_taken(window, entry, valid, last, index);
+    if (takes == 0) begin
+      env.shared.error($sformatf(
+                       "last-slot case %s: no stage reported taking injection %0d into %s",
+                       name,
+                       injections,
+                       place_text(
+                           place
+                       )
+                       ));
+      return;
+    end
+    if (window != 0 && entry != 0) write = "entry write";
+    else if (window != 0) write = "tap write-back";
+    if (place.memory == MEMORY_WINDOW) wanted = "entry write";
+    $display("cycle %0d: last-slot case %s: injection %0d into %s taken by the %s of %s of %s",
+             bus.cycle, name, injections, place_text(place), write, slot_text(valid, last, index),
+             last_frame);
+    if (write != wanted || valid == 0 || last == 0 || index != last_slot || takes != 1)
+      env.shared.error($sformatf(
+                       "last-slot case %s: injection %0d taken by the %s of %s (%0d takes), expected the %s of the last slot %0d",
+                       name,
+                       injections,
+                       write,
+                       slot_text(
+                           valid, last, index
+                       ),
+                       takes,
+                       wanted,
+                       last_slot
+                       ));
+    else $display("cover ecc_inject_last_slot_top_%s 1", name);
+  endfunction
 
   // An armed injection waits through a commit and takes the first frame of the new bank
   protected task commit_case();
