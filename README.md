@@ -236,7 +236,7 @@ slow corner and 3.125 ns.
 | stage datapath switching, 16 noisy frames of N = 256 sent once with GATE set and once with it clear, toggled bits of the rows' input, v2c and update registers, the restored posteriors and the new check records of all twelve stages (no target) | full build, `k18_m64` at 3.26 dB: 288,653,438 gated against 291,121,706 ungated (-0.85%), 11.88 stages per gated frame; layout build, `layout_k12_m32` at 3.00 dB: 93,150,158 against 102,701,166 (-9.3%), 10.75 stages | `make test-tb_gate_switching`, `make test-tb_layout_gate_switching` (the "gate switching" lines of the log; the test fails unless the gated frames toggle fewer bits and skip the stage-slots that the model gives them) |
 | bonded block: input utilization at full size, cycles in which a slot pair passes to the instances, back-to-back pairs of 256 slots, random profile per pair, outputs ready, no lane skew (requirement: at least 98%) | 100.00%, 3,072 slot pairs in 3,072 cycles | `make test-tb_bond_throughput` |
 | bonded block: latency from the pair's last slot on the later lane to its tlast beat (specification: L + 2) | 978 cycles on every pair at full size, 594 at the layout size | `make test-tb_bond_throughput`, `make test-tb_bond_layout_latency` |
-| bonded block: shell at full size, instances as black boxes | 27,665 cells, 12,415 um2, slack +198 ps, on lane 1's `llr_tready` through the join and the framer into the deskew FIFO's count; each LLR lane 10,634 cells and 4,927 um2 with 12 register-file macros | `make synth-bond`, `make synth-bond_lane` |
+| bonded block: shell at full size, instances as black boxes | 27,720 cells, 12,419 um2, slack +141 ps, on lane 1's `llr_tready` through the join and the framer into lane 0's deskew FIFO; each LLR lane 10,640 cells and 4,927 um2 with 12 register-file macros | `make synth-bond`, `make synth-bond_lane` |
 | bonded block: shell units alone at full size | `hv_bond_apb` 403 cells with the 34 registers that keep lane 1's early answer, +1,130 ps; `hv_bond_regs` 951 cells, +1,836 ps; `hv_bond_fork` 4 cells, +1,716 ps; `hv_bond_enc_out` 1,788 cells, 1,100 um2, +1,368 ps | `make synth-UNIT` |
 | bonded block: payload at 320 MHz, rate 7/8 (k_slot = 126), no shortening, every cycle used (specification's formula, no target) | 80.13 Gb/s at N = 4,096 and m_s = 26, 79.40 Gb/s at m_s = 63, at most 71.0 Gb/s with 256-slot frames | `doc/bond.rst` |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
@@ -248,7 +248,7 @@ slow corner and 3.125 ns.
 | window memory ECC, per stage at full size | memory from 210.6 to 245.3 kbit (window 87.6 to 105.8 kbit in flops, record 26 to 28 register-file macros, 3.3 kbit of control flops), area +21,121 um2 with stage gating (the `hv_stage` row above), +21,093 um2 before gating, of which 8,141 um2 flops | `make synth-hv_stage`, `make synth-no_ecc` |
 | soft FIFO, 16 beats of 513 bits | 4,348 um2 as three flop slices (built), 1,807 um2 as twelve register-file macros | `make synth-soft_fifo` |
 | layout of `hv_stage`, `hv_regs`, `hv_frame_sched`, `hv_llr_ingress`, `hv_syndrome`, `hv_egress`, `hv_encoder`, `hv_cn_array` at 48 symbols and memory 31 | every net routed, no router DRC violation, setup and hold slack positive at both corners, every routed netlist proved equal to its RTL. With stage gating, `hv_stage`, `hv_regs`, `hv_syndrome`, `hv_egress` and `hv_frame_sched` were laid out again (WC setup/hold, BC setup/hold in ps: `hv_stage` +980.8/+59.2, +1,853.9/+5.9 with 316,835 cells and 16 macros; `hv_regs` +589.8/+61.8, +1,497.5/+33.8; `hv_syndrome` +1,915.0/+34.5, +2,232.7/+28.3; `hv_egress` +1,578.9/+58.1, +1,729.7/+24.9; `hv_frame_sched` +1,641.2/+40.4, +1,763.4/+26.7). `hv_llr_ingress` keeps its layout with window memory ECC (+1,699.6/+45.0, +1,791.1/+20.1), and `hv_encoder` and `hv_cn_array` theirs with irregular profiles (`hv_encoder` WC setup +1,185.6 ps, `hv_cn_array` +1,634.1 ps) | `make pnr-UNIT equiv-UNIT`, `make pnr-hv_cn_array equiv-hv_cn_array` |
-| layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation, setup and hold slack positive at both corners, and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `bond_lane_top` +1,275.1/+50.0, +1,582.3/+25.7 (18,736 cells, 8 macros), with a second hold repair behind its clock tree that may add buffers up to half its cells (`syn/hold_repair.tcl`); `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,193.4/+30.1, +1,543.2/+34.6 (1,633 cells, with the shared APB completer and interrupt unit and the bridge's 34 new registers, `make pnr-hv_bond_control_alone equiv-hv_bond_control_alone`). `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7), and `hv_regs` once more with the shared APB completer and interrupt unit (+670.3/+49.2, +1,615.5/+23.0, 80,862 cells, 4 macros) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
+| layout of the bonded block's shell at 48 symbols, in three flat-port wrappers: the two LLR lanes with the join and the status merge (`bond_lane_top`), a coded-output FIFO (`hv_bond_enc_out_alone`), and the bridge, shell registers, lockstep check and forks (`hv_bond_control_alone`) | every net routed with no router DRC violation, setup and hold slack positive at both corners, and every routed netlist proved equal to its RTL. WC setup/hold, BC setup/hold in ps: `bond_lane_top` +1,431.0/+50.0, +1,655.4/+28.2 (23,374 cells, 8 macros) with the framer's start rule, with a second hold repair behind its clock tree that may add buffers up to half its cells and put in 6,749 (`syn/hold_repair.tcl`); `hv_bond_enc_out_alone` +1,731.9/+41.5, +1,803.3/+26.1 (2,106 cells, 2 macros); `hv_bond_control_alone` +1,193.4/+30.1, +1,543.2/+34.6 (1,633 cells, with the shared APB completer and interrupt unit and the bridge's 34 new registers, `make pnr-hv_bond_control_alone equiv-hv_bond_control_alone`). `hv_regs` and `hv_llr_ingress` were laid out again with the moved right-hand macro column and still pass (`hv_llr_ingress` +1,802.7/+47.8, +1,839.7/+17.7), and `hv_regs` once more with the shared APB completer and interrupt unit (+670.3/+49.2, +1,615.5/+23.0, 80,862 cells, 4 macros) | `make pnr-bond`, `make pnr-UNIT equiv-UNIT` |
 | `hv_stage` before and after its record memories and ECC logic moved into `hv_record_store` and `hv_stage_ecc` | the same 747,002 cells, 128,171 um2 and +161 ps at full size, and the two synthesized netlists proved equal register by register at full size and at the layout size | `make synth-hv_stage`, `make equiv-earlier-hv_stage`, `make equiv-earlier-layout-hv_stage` |
 | `hv_regs` and `hv_bond_regs` before and after they took the shared APB completer and interrupt unit | the same registers (16,461 in `hv_regs` at full size, 16,448 at the layout size, 190 in `hv_bond_regs`), and each pair of synthesized netlists proved equal register by register: `hv_regs` at both sizes and with every option off, `hv_bond_regs` with and without statistics, `hv_bond_control_alone`, and the shell of `make synth-bond` (see `syn/README.rst`) | `make equiv-earlier-hv_regs`, `make equiv-earlier-layout-hv_regs`, `make equiv-earlier-hv_bond_regs`, `make equiv-earlier-layout-hv_bond_control_alone` |
 | formal proofs | 43 of 43 pass (39 unbounded, 2 bounded, 2 cover runs), the bonded block's lane framer among them (N slots per pair, tlast on the last alone, zero padding, drops exactly through tlast, one flag push per pair, progress), among them the SECDED code at each of its five codeword widths (every single flip corrected, every double flip detected and never miscorrected) and, in thirteen window proofs at the layout size, that an empty or skipped slot's word is written exactly once, eight advances after its exit read, into its own residue's banks from the entry line and unchanged, with no other bank of its parts written in that advance | `make formal` |
