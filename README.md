@@ -366,11 +366,17 @@ irregular degree profiles, stage gating and the bonded block `hv_fec_bond`
 with its register header, together with the verification behind the results
 above. It has no known data corruption or hang.
 
-The results table was filled from the targets it names, run on the RTL with
-stage gating, except the full-size synthesis of `hv_shift_net` and
-`hv_encoder`, the layouts of `hv_llr_ingress`, `hv_encoder` and `hv_cn_array`,
-the fixed-point model against BP and the line of other units, which are from
-earlier RTL with the same logic in those units.
+The results table was filled from the targets it names. The bonded block's
+rows, the full-size top, the other units' line, the gate-level runs, the
+coverage and the CI times were measured on the release RTL, and the test
+figures were read from the logs of a CI run on it. The full-size synthesis of
+`hv_stage`, `hv_egress`, `hv_syndrome`, `hv_regs` and `hv_frame_sched` and the
+layouts of the single instance's units come from the RTL with stage gating,
+with the register file's units already shared in the `hv_regs` rows. The stage
+split and the shared APB completer and interrupt unit that followed were proved
+to leave the logic as it was. The full-size synthesis of `hv_encoder`, the
+layouts of `hv_encoder` and `hv_cn_array` and the fixed-point model against BP
+are from earlier RTL with the same logic in those units.
 The register file's register-file macros stand in columns at the core's sides,
 as the ingress's do, because its layout with the SHIFT fields had touching nets
 where the placer left them.
