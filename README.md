@@ -257,9 +257,9 @@ slow corner and 3.125 ns.
 | bonded block: top-level random test on the synthesized shell netlist of the layout build, instances as RTL, random pairs with a framing error on one lane and one coded lane stalling alone | passes in 5,505 cycles, every pair exact on both lanes as the model predicts (8 decoded, 2 error and 10 encoder pairs), with a framing error on lane 0 alone and one on lane 1 alone and `enc_out0` stalled alone for 64 cycles | `make gate-bond-test-netlist` |
 | bonded block: start from X in the simulator, shell netlist with the instances as RTL, control outputs after reset | every control output known from the first cycle after reset, every tready, tvalid and tlast output with `pready`, `pslverr` and `irq`, then ID and STATUS through the broadcast window, lane 1's ID and SHELL_STATUS, and four pairs as predicted | `make gate-bond-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
-| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 196 of 196 cover points hit | `make coverage` |
-| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 885 s (14.8 minutes) and 6,162 CPU-seconds: lint 394 s, elab 15 s, test 871 s (85 tests), formal 284 s, mutants 350 s and coverage 1 s, side by side, every piece passed. Measured before the flag FIFO test and the framer's start rule | `bash .ci/run` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 3,186 s (53.1 minutes) and 6,268 CPU-seconds: lint 483 s, elab 27 s, test 3,073 s (85 tests), formal 330 s, mutants 485 s and coverage 2 s, every piece passed, on an otherwise idle machine. Measured before the flag FIFO test and the framer's start rule | `taskset -c 0,1 bash .ci/run` |
+| line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 205 of 205 cover points hit, the lane test's owed-pair points and the top-level last-slot ECC points among them | `make coverage` |
+| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 885 s (14.8 minutes) and 6,162 CPU-seconds: lint 394 s, elab 15 s, test 871 s (85 tests), formal 284 s, mutants 350 s and coverage 1 s, side by side, every piece passed. Measured before the flag FIFO test, the framer's start rule and the last-slot ECC checks | `bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 3,434 s (57.2 minutes) and 6,759 CPU-seconds: lint 531 s, elab 25 s, test 3,316 s (86 tests), formal 392 s, mutants 545 s and coverage 1 s, every piece passed, on an otherwise idle machine. Per job it took within a few percent of the CPU time of the eight-core run. A two-core run on a heavily loaded machine had taken 2 h 11 min and 14,268 CPU-seconds on earlier RTL | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
