@@ -258,7 +258,7 @@ slow corner and 3.125 ns.
 | bonded block: start from X in the simulator, shell netlist with the instances as RTL, control outputs after reset | every control output known from the first cycle after reset, every tready, tvalid and tlast output with `pready`, `pslverr` and `irq`, then ID and STATUS through the broadcast window, lane 1's ID and SHELL_STATUS, and four pairs as predicted | `make gate-bond-xstart-netlist` |
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 205 of 205 cover points hit, the lane test's owed-pair points and the top-level last-slot ECC points among them | `make coverage` |
-| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 885 s (14.8 minutes) and 6,162 CPU-seconds: lint 394 s, elab 15 s, test 871 s (85 tests), formal 284 s, mutants 350 s and coverage 1 s, side by side, every piece passed. Measured before the flag FIFO test, the framer's start rule and the last-slot ECC checks | `bash .ci/run` |
+| CI on eight cores, clean clone, empty HOME (limit 120 minutes) | 1,063 s (17.7 minutes) and 7,483 CPU-seconds: lint 431 s, elab 21 s, test 1,043 s (86 tests), formal 321 s, mutants 397 s and coverage 1 s, side by side, every piece passed | `bash .ci/run` |
 | CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | 3,434 s (57.2 minutes) and 6,759 CPU-seconds: lint 531 s, elab 25 s, test 3,316 s (86 tests), formal 392 s, mutants 545 s and coverage 1 s, every piece passed, on an otherwise idle machine. Per job it took within a few percent of the CPU time of the eight-core run. A two-core run on a heavily loaded machine had taken 2 h 11 min and 14,268 CPU-seconds on earlier RTL | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
