@@ -179,7 +179,6 @@ module tb_bond_lane;
   int unsigned flag_full_seen;
   int unsigned owed_now[LANES];
   int unsigned owed_most[LANES];
-  int unsigned owed_two_seen;
   bit owed_two_before[LANES];
   bit owed_behind_before[LANES];
   int unsigned owed_two_hits[LANES];
@@ -831,7 +830,6 @@ module tb_bond_lane;
       owed_now[1] = 32'(dut_status.g_lane[1].owed_count_q);
       for (int lane = 0; lane < LANES; lane++) begin
         if (owed_now[lane] > owed_most[lane]) owed_most[lane] = owed_now[lane];
-        if (owed_most[lane] >= 2) owed_two_seen |= 1 << lane;
       end
 
       // Cover points: a lane's count rising to two or more, and doing so above the other lane's
@@ -913,7 +911,6 @@ module tb_bond_lane;
     owed_frames = 0;
     error_flags_dropped = 0;
     flag_full_seen = 0;
-    owed_two_seen = 0;
     owed_two_before = '{default: 1'b0};
     owed_behind_before = '{default: 1'b0};
     owed_two_hits = '{default: 0};
@@ -953,8 +950,10 @@ module tb_bond_lane;
     if (flag_full_seen != 3) lane_test::fail("a flag FIFO never filled");
     if (owed_frames == 0) lane_test::fail("no error frame came before its pair's flags");
     if (error_flags_dropped == 0) lane_test::fail("no error frame dropped framing flags");
-    if (owed_two_seen != 3) lane_test::fail("the status merge never owed two pairs on each lane");
     for (int lane = 0; lane < LANES; lane++) begin
+      if (owed_two_hits[lane] == 0) begin
+        lane_test::fail($sformatf("the status merge never owed two pairs on lane %0d", lane));
+      end
       $display("cover status_owed_two_lane%0d %0d", lane, owed_two_hits[lane]);
       $display("cover status_owed_two_behind_lane%0d %0d", lane, owed_behind_hits[lane]);
     end
