@@ -24,6 +24,11 @@ endef
 sim_run = tools/sim_run.sh $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-errors 1 --threads 1 \
   --build-threads 1
 
+# Options of a sim_run that start the registers and memories of MODULE and below from random
+# two-state values drawn from SEED rather than from unknown values
+# $(call sim_random_start,SEED,MODULE)
+sim_random_start = --two-state=random:$(1) --two-state-module $(2)
+
 # Synthesis, layout and equivalence; the rules are in syn/syn.mk
 PNR ?= laypnr
 EQCHECK ?= eqcheck
