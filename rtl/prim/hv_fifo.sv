@@ -82,7 +82,20 @@ module hv_fifo
       end
     end
 
-    assign pop_data = storage[read_pointer];
+    // Pointer values past DEPTH read zero, so the read select is defined for every value
+    localparam int unsigned ROWS = 2 ** POINTER_WIDTH;
+
+    logic [WIDTH-1:0] row_data[ROWS];
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      if (row < DEPTH) begin : g_stored
+        assign row_data[row] = storage[row];
+      end else begin : g_empty
+        assign row_data[row] = '0;
+      end
+    end
+
+    assign pop_data = row_data[read_pointer];
 
   end else begin : g_ram
 
