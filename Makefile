@@ -56,6 +56,14 @@ bond_options_off.params := $(options_off.params)
 BOND_BUILDS := bond bond_layout bond_options_off
 $(foreach build,$(BOND_BUILDS),$(eval $(build).checks := $(BOND_CHECK_LIST)))
 
+# The BCH outer codec
+BCH_CHECK_LIST := rtl/check/hv_check_bch.f
+bch.files := rtl/hv_bch.f
+bch.top := hv_bch_top
+bch.checks := $(BCH_CHECK_LIST)
+bch.waivers := rtl/lint/bch.vlt
+BCH_BUILDS := bch
+
 # Each primitive on its own, at sizes that reach every storage form
 prim_fifo.top := hv_fifo
 prim_fifo_deep.top := hv_fifo
@@ -72,9 +80,9 @@ PRIM_BUILDS := prim_fifo prim_fifo_deep prim_fifo_wide prim_ram prim_ram_window 
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).files := $(PRIM_LIST)))
 $(foreach build,$(PRIM_BUILDS),$(eval $(build).checks := $(CHECK_LIST)))
 
-BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(PRIM_BUILDS)
+BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(BCH_BUILDS) $(PRIM_BUILDS)
 
-ALL_BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(PRIM_BUILDS)
+ALL_BUILDS := $(SHIPPED_BUILDS) $(BOND_BUILDS) $(BCH_BUILDS) $(PRIM_BUILDS)
 
 define build_settings
 lint-verilator-$(1) lint-slang-$(1) elab-$(1): TOP := $($(1).top)
@@ -93,7 +101,7 @@ SLANG_FLAGS := --quiet --error-limit 0 -Wextra -Werror
 # Verilator flattens both decoders of a bonded build, 24 stages, which at full size peaks at 17.8 GiB,
 # so of the bonded builds only the layout build is linted by Verilator here. The full-size and
 # options-off bonded lints run alone, outside CI. slang and the design rules read all three.
-VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(PRIM_BUILDS)
+VERILATOR_LINT_BUILDS := $(SHIPPED_BUILDS) bond_layout $(BCH_BUILDS) $(PRIM_BUILDS)
 
 # A lint builds no model, so Verilator's optimizations are off, which takes 40% off a build's lint.
 # Gate optimization stays on because without it the lint needs more memory. Optimizations only
@@ -112,7 +120,7 @@ HEAVY := dv/heavy.sh
 $(addprefix lint-verilator-,$(ALL_BUILDS)): lint-verilator-%:
 	$(if $(filter $*,$(SHIPPED_BUILDS) $(BOND_BUILDS)),$(HEAVY)) $(VERILATOR) --lint-only -Wall --quiet $(VERILATOR_LINT_OPT) \
 	  --top-module $(TOP) $(addprefix -G,$(PARAMS)) \
-	  $(LINT_WAIVERS) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
+	  $(LINT_WAIVERS) $($*.waivers) $(MACRO_MODELS) -f $(FILELIST) -f $(CHECKS)
 
 $(addprefix lint-slang-,$(ALL_BUILDS)): lint-slang-%:
 	$(SLANG) $(SLANG_FLAGS) --top $(TOP) $(addprefix -G ,$(PARAMS)) \

@@ -1,0 +1,26 @@
+-f rtl/prim/hv_prim.f
+rtl/hv_pkg.sv
+rtl/hv_apb_if.sv
+rtl/hv_reg_access_if.sv
+rtl/hv_irq_if.sv
+rtl/hv_stream_if.sv
+rtl/hv_apb_completer.sv
+rtl/hv_irq_unit.sv
+rtl/bch/hv_bch_code_pkg.sv
+rtl/bch/hv_bch_pkg.sv
+rtl/bch/hv_bch_word_if.sv
+rtl/bch/hv_bch_syndrome_if.sv
+rtl/bch/hv_bch_locator_if.sv
+rtl/bch/hv_bch_search_if.sv
+rtl/bch/hv_bch_mask_if.sv
+rtl/bch/hv_bch_credit_if.sv
+rtl/bch/hv_bch_event_if.sv
+rtl/bch/hv_bch_enc.sv
+rtl/bch/hv_bch_syndrome.sv
+rtl/bch/hv_bch_keq.sv
+rtl/bch/hv_bch_buffer.sv
+rtl/bch/hv_bch_chien_lane.sv
+rtl/bch/hv_bch_chien.sv
+rtl/bch/hv_bch_dec_out.sv
+rtl/bch/hv_bch_regs.sv
+rtl/bch/hv_bch_top.sv
