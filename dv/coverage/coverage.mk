@@ -14,7 +14,7 @@ COVERAGE_RTL := $(filter-out rtl/check/% rtl/prim/macro/%,$(sort $(shell find rt
 
 # Tests that write no Verilator data: the C++ model, the profile builder, the simulator runs and the
 # top-level runs of the full-size model (TB_COVERAGE_BUILDS)
-COVERAGE_NO_DATA = model profiles tb_sim_% $(TB_NO_COVERAGE)
+COVERAGE_NO_DATA = model profiles tb_sim_% bch_model chain $(TB_NO_COVERAGE)
 
 # The top-level runs count the test plan's cover points themselves and print them in their logs.
 # The record-queue point and the ECC points of the bound modules are printed only when a stage

@@ -1,7 +1,8 @@
 # One-line RTL faults from dv/mutants/mutants.tsv, run against the test named in each row
 
 # Units whose own tests pass; their rows run in CI
-MUTANT_UNITS := stage arith regs sched back enc bond_shell bond_lane bond_top
+MUTANT_UNITS := stage arith regs sched back enc bond_shell bond_lane bond_top bch_enc bch_syndrome \
+  bch_buffer bch_keq bch_chien bch_dec_out bch_regs
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_ROWS := $(shell dv/mutants/run.sh --rows $(MUTANT_TABLE) $(MUTANT_UNITS))

@@ -35,10 +35,12 @@ run_row() {
   NEW="$new" AT="$found" perl -i -pe \
     'if ($. == $ENV{AT}) { my ($indent) = /^(\s*)/; $_ = $indent . $ENV{NEW} . "\n"; }' "$copy/$file"
 
-  # A file that only the bonded block holds is linted in the bonded build
+  # A file that only the bonded block or only the BCH codec holds is linted in that build
   lint=lint-slang-full
   if ! grep -qx "$file" rtl/hv_fec.f && grep -qx "$file" rtl/hv_fec_bond.f; then
     lint=lint-slang-bond
+  elif ! grep -qx "$file" rtl/hv_fec.f && grep -qx "$file" rtl/hv_bch.f; then
+    lint=lint-slang-bch
   fi
   if ! make -C "$copy" --no-print-directory "$lint" > "$copy/mutant-lint.log" 2>&1; then
     echo "m$row $unit $file:$found: does not build"
