@@ -5,7 +5,8 @@ The plan was reviewed before design work by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Every fault below was shown with a failing
 case, and the plan was fixed before the RTL was written, except row 30, which
-a review of the bonded block's RTL found. The last column names
+a review of the bonded block's RTL found. Rows 31 to 34 come from the review
+of the BCH outer codec's plan. The last column names
 the test or run that covers each case. A case whose test has not landed yet
 says so.
 
@@ -474,3 +475,57 @@ data.
        (``make formal-bond_framer``) and the lane test
        (``make test-bond_lane``), which fails if a framer takes a slot while
        its flag FIFO is full.
+   * - 31
+     - With Chien search started as soon as a codeword's locator was known, the
+       latency of a codeword depended on what came before it. A W = 255
+       codeword followed by a W = 15 one, ``msg_out`` ready, left the short
+       one about 239 cycles later than on an idle decoder. A run of W = 1
+       codewords gained 14 cycles each against the 16-cycle key equation, and
+       an error-free codeword left earlier than one with an error.
+     - high
+     - The decoder is a fixed delay. With ``msg_out`` ready every word is read
+       from the buffer D = 288 cycles after its write, which covers the
+       longest codeword and the syndrome and key-equation time. An error-free
+       codeword waits for its slot like any other, and ``cw_in_tready`` spaces
+       the last words of codewords at least 16 cycles apart.
+     - ``make test-bch_top``: the latency of every codeword of every run with
+       ``msg_out`` ready against the specification's constant, in the random
+       run, the directed W = 255 then 15 and W = 1 burst cases of the lengths
+       run, and an error-free first codeword.
+   * - 32
+     - A one-word packet X ahead of codeword A (W = 1) left X in the buffer
+       with A's record, so Chien search waited for ever or put A's mask on X
+       and shifted every later codeword by one word. Words 257 to 300 of a
+       packet without ``tlast`` did the same, and word 256 carried no end
+       mark.
+     - high
+     - The syndrome unit writes into the buffer only the words of the
+       codewords that it closes, with an end bit of its own on the last one
+       rather than the raw ``tlast``. The Chien search checker asserts W + 1
+       words read per record.
+     - ``make test-bch_top``, framing run: a one-word packet and a 300-word
+       packet, each between good codewords, with every later codeword exact.
+       The syndrome unit's and Chien search's checkers in every run.
+   * - 33
+     - With the encoder's map pipelined inside its feedback, r <- M(r + w)
+       over two stages, a word could be folded in only every other cycle, so
+       ``msg_in`` stalled about half the time and the parity word left late.
+     - medium
+     - r <- M r + M w, with only M w registered ahead. The feedback term stays
+       in one cycle.
+     - ``make test-bch_top``, encoder run: ``msg_in_tready`` low exactly one
+       cycle per message for W = 2 to 255 with ``cw_out`` ready. The encoder's
+       path in ``make synth-bch``.
+   * - 34
+     - Flipping "the roots found" is undefined when L > 8. Syndromes S1 to S13
+       zero and S15 nonzero (a word of the t = 7 subcode) give L = 15. A Chien
+       search with nine coefficients finds no root, while a model that keeps
+       the whole locator finds up to 15 and reports a count outside 0 to 8.
+       Random patterns of 9 to 12 errors never reached the case.
+     - low
+     - When L > 8 the codeword fails, nothing is flipped and the count is 0.
+       For L <= 8 the locator is unique, so any Berlekamp-Massey variant finds
+       the same roots.
+     - ``make test-bch_top``, subcode run: a t = 7 subcode codeword between
+       good codewords. ``make test-bch_keq``: the key-equation unit driven
+       with such syndromes.

@@ -24,7 +24,7 @@ SYN_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_
   $(SYN_MACROS:%=$(ASAP7)/lef/%.lef)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*.sv rtl/prim/*.f)
+SYN_DEPENDS := $(SYN_SDC) tools/synth.tcl $(wildcard rtl/*.sv rtl/*.f rtl/prim/*.sv rtl/prim/*.f rtl/bch/*.sv)
 
 .PHONY: synth pnr check-flow-home
 check-flow-home:
@@ -145,6 +145,19 @@ synth: $(SYN_BUILD)/full/$(SYN_TOP)/$(SYN_TOP).v synth-hv_stage
 	$(call synth_units,$(SYN_BUILD)/full/$(SYN_TOP))
 	@echo "hv_stage, each of 12:"
 	@$(call synth_summary,$(SYN_BUILD)/full/hv_stage)
+
+# The BCH outer codec at full size, each unit kept whole
+bch.list := rtl/hv_bch.f
+BCH_SYN_TOP := hv_bch_top
+BCH_SYN_KEPT := hv_bch_enc hv_bch_syndrome hv_bch_keq hv_bch_buffer hv_bch_chien hv_bch_chien_lane \
+  hv_bch_dec_out hv_bch_regs
+$(eval $(call syn_build,bch,$(BCH_SYN_TOP),$(BCH_SYN_KEPT),,))
+
+.PHONY: synth-bch
+synth-bch: $(SYN_BUILD)/bch/$(BCH_SYN_TOP)/$(BCH_SYN_TOP).v
+	@echo "$(BCH_SYN_TOP) at the full size:"
+	@$(call synth_summary,$(SYN_BUILD)/bch/$(BCH_SYN_TOP))
+	$(call synth_units,$(SYN_BUILD)/bch/$(BCH_SYN_TOP))
 
 # The bonded block at full size: the fork and the coded-output FIFO alone, and the shell around two
 # instances that are black boxes here. The instances' own figures are those of make synth. A top's
