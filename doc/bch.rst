@@ -234,10 +234,11 @@ MESSAGES counts a codeword when its parity word is transferred on ``cw_out``.
 CODEWORDS, CORRECTED and FAILED count when a codeword's ``tlast`` word is
 transferred on ``msg_out``. FRAMING counts each framing event at the transfer
 named in `Encoder`_ and `Packets`_, and counts two when both directions have
-one in the same cycle. The counters saturate at 2^32 − 1. A transfer is
-counted from the cycle after it, so a read whose setup phase comes later
-returns it. A write of 1 to CLEAR_COUNTERS clears every counter in the write's
-access phase, and an event in that cycle is lost.
+one in the same cycle. The counters saturate at 2^32 − 1. A counter adds a
+transfer two cycles after it, so a read whose setup phase is two or more cycles
+after the transfer returns it. A write of 1 to CLEAR_COUNTERS clears every
+counter in the write's access phase, and a transfer in the cycle before that is
+lost.
 
 The interrupt status bits are set by the same events: FAIL by a codeword with
 FAIL transferred on ``msg_out``, FRAMING by each framing event. A write of 1

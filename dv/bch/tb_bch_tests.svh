@@ -127,8 +127,8 @@ task automatic check_counters();
   cover_hit("counters_checked");
 endtask
 
-// A counter read during traffic returns every transfer before the setup phase, and may return
-// those of the setup and access phases
+// A counter read during traffic returns every transfer two or more cycles before the setup phase,
+// and may return those after it up to the access phase
 task automatic check_counter_live(int counter);
   logic [31:0] data;
   longint latest;

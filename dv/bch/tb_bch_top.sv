@@ -249,6 +249,7 @@ module tb_bch_top;
   bit apb_response_error;
   longint apb_setup_cycle;
   longint apb_setup_counters[COUNTERS];
+  longint apb_earlier_counters[COUNTERS];
   int apb_phase = 0;
 
   // Monitor state
@@ -713,8 +714,13 @@ module tb_bch_top;
       pprot <= 3'(tb_bch_random(8));
       apb_setup_cycle = cycle + 1;
       for (int counter = 0; counter < COUNTERS; counter++)
-      apb_setup_counters[counter] = tb_bch_counter(counter);
+      apb_setup_counters[counter] = apb_earlier_counters[counter];
     end
+
+    // A counter adds a transfer two cycles after it, so a read counts for sure only the transfers
+    // seen one clock edge before its setup
+    for (int counter = 0; counter < COUNTERS; counter++)
+    apb_earlier_counters[counter] = tb_bch_counter(counter);
   end
 
   `include "tb_bch_tests.svh"

@@ -53,6 +53,7 @@ module hv_bch_regs
 
   logic clear_counters;
   logic [IRQ_SOURCES-1:0] irq_set;
+  logic [COUNTERS-1:0][STEP_W-1:0] event_step;
   logic [COUNTERS-1:0][STEP_W-1:0] count_step;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
 
@@ -128,12 +129,22 @@ module hv_bch_regs
       access.data[CONTROL_CLEAR_COUNTERS] && access.mask[CONTROL_CLEAR_COUNTERS];
 
   always_comb begin
-    count_step = '0;
-    count_step[COUNT_MESSAGES] = STEP_W'(events.message_sent);
-    count_step[COUNT_CODEWORDS] = STEP_W'(events.codeword_sent);
-    count_step[COUNT_CORRECTED] = events.codeword_sent ? events.outcome.count : '0;
-    count_step[COUNT_FAILED] = STEP_W'(events.codeword_sent && events.outcome.fail);
-    count_step[COUNT_FRAMING] = STEP_W'(events.enc_framing) + STEP_W'(events.dec_framing);
+    event_step = '0;
+    event_step[COUNT_MESSAGES] = STEP_W'(events.message_sent);
+    event_step[COUNT_CODEWORDS] = STEP_W'(events.codeword_sent);
+    event_step[COUNT_CORRECTED] = events.codeword_sent ? events.outcome.count : '0;
+    event_step[COUNT_FAILED] = STEP_W'(events.codeword_sent && events.outcome.fail);
+    event_step[COUNT_FRAMING] = STEP_W'(events.enc_framing) + STEP_W'(events.dec_framing);
+  end
+
+  // The steps are registered before the adders because the framing events come straight from the
+  // cw_in handshake, and that path through the 32-bit saturating adders missed the clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_step <= '0;
+    end else begin
+      count_step <= event_step;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -152,7 +152,7 @@ module hv_bch_regs_checker
   else $error("counter clear differs from a CLEAR_COUNTERS write");
 
   framing_counts_both :
-  assert property (count_step[COUNTERS-1] == COUNT_W'(enc_framing) + COUNT_W'(dec_framing))
+  assert property (count_step[COUNTERS-1] == $past(COUNT_W'(enc_framing) + COUNT_W'(dec_framing)))
   else $error("FRAMING step differs from the framing events");
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
