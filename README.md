@@ -27,6 +27,18 @@ in lockstep for an 80 Gb/s-class link (specification in `doc/bond.rst`):
  u_lane0 ──► hv_bond_enc_out ──► enc_out0        u_lane1 ──► hv_bond_enc_out ──► enc_out1
 ```
 
+A third top level, `hv_bch_top`, is a BCH outer codec that goes ahead of the
+FEC's `enc_in` and after its `dec_out` and corrects up to eight wrong bits per
+codeword (specification in `doc/bch.rst`):
+
+```
+ APB4 ──► hv_bch_regs (counters, irq)
+ msg_in ──► hv_bch_enc ──────────────────────────────────────────────────────► cw_out
+ cw_in ──► hv_bch_syndrome ─► hv_bch_keq ─► locator queue ─┐
+                 └──────────► hv_bch_buffer (D = 288) ─────┴─► hv_bch_chien (4 lanes)
+                                                              ─► hv_bch_dec_out ─► msg_out
+```
+
 ## Features
 
 - Eight profiles per table bank, loaded over APB4 and double-buffered; a
@@ -71,6 +83,16 @@ in lockstep for an 80 Gb/s-class link (specification in `doc/bond.rst`):
   through a broadcast window and two lane windows, shell registers report a
   lockstep fault and each lane's framing errors, and the shell compares the
   two instances' handshakes in every cycle.
+- BCH outer codec: `hv_bch_top`, a binary BCH code with t = 8 over GF(2^16),
+  shortened to 1 to 255 information words of 128 bits and one 128-bit parity
+  word. The encoder divides 128 bits per cycle and holds `msg_in` one cycle per
+  message. The decoder takes a word per cycle through its syndromes, an
+  inversionless Berlekamp-Massey unit and a 128-position Chien search, behind a
+  fixed delay of 288 cycles, so its latency is one constant for every length
+  and error count. The status on each codeword's last word gives the bits
+  flipped, FAIL and FRAMING. Over-long messages and packets, and one-word
+  packets, are cut or dropped and counted, and the APB4 registers hold five
+  counters and two interrupt sources (`sw/hv_bch_regs.h`).
 - Build options: encoder, statistics counters, shortening, soft output, window
   memory ECC (all present by default). A layout build (`+define+HV_LAYOUT`)
   uses 48 symbols per slot and a maximum memory of 31.
@@ -79,12 +101,14 @@ in lockstep for an 80 Gb/s-class link (specification in `doc/bond.rst`):
 
 ```
 rtl/        design, file lists (hv_fec.f full build, hv_fec_layout.f layout build,
-            hv_fec_bond.f and hv_fec_bond_layout.f the bonded block)
+            hv_fec_bond.f and hv_fec_bond_layout.f the bonded block, hv_bch.f the
+            BCH codec)
+rtl/bch/    BCH outer codec
 rtl/prim/   RAM wrapper, FIFO, skid buffer, macro simulation models
 rtl/check/  bound assertion checkers
 dv/         reference model, profile builder, testbenches, test inputs
-doc/        interface specification, bonded block, architecture, design review
-sw/         register headers of the block and of the bonded block's shell
+doc/        interface specification, bonded block, BCH codec, architecture, design review
+sw/         register headers of the block, the bonded block's shell and the BCH codec
 tools/      everything specific to the team's synthesis, simulation, layout and
             equivalence tools, and which tool runs each step
 ```
@@ -145,6 +169,18 @@ in the simulator, where a model of their own would cost more than the runs. The
 shell's units also have unit tests of their own (`dv/bond_shell`,
 `dv/bond_lane`, `dv/bond_top`), which run in Verilator with coverage and in the
 simulator.
+
+The BCH codec has a top-level testbench (`dv/bch/README.rst`) of eleven
+Verilator runs with line and branch coverage and three simulator runs, one from
+random initial state and one from unknown values, all checked against the C++
+model of `dv/bch_model`. That model is in turn checked against galois's own BCH
+code, which also builds g(x) and writes `rtl/bch/hv_bch_code_pkg.sv`
+(`make test-bch_model`). Chien search, the key-equation unit, the decoder input
+with the buffer, and the encoder with the output and registers have unit tests
+of their own (`dv/bch_chien`, `dv/bch_keq`, `dv/bch_front`, `dv/bch_encout`).
+One chained run (`make test-chain`, `dv/chain/README.rst`) takes the BCH
+encoder's codewords through the FEC's layout build and an AWGN channel into the
+BCH decoder and checks every stage against the two models.
 
 The unit tests' Verilator models are compiled without optimization, because
 their runs take seconds. Verilator copies a module's task or function into
@@ -239,6 +275,13 @@ slow corner and 3.125 ns.
 | bonded block: shell at full size, instances as black boxes | 27,720 cells, 12,419 um2, slack +141 ps, on lane 1's `llr_tready` through the join and the framer into lane 0's deskew FIFO; each LLR lane 10,640 cells and 4,927 um2 with 12 register-file macros | `make synth-bond`, `make synth-bond_lane` |
 | bonded block: shell units alone at full size | `hv_bond_apb` 403 cells with the 34 registers that keep lane 1's early answer, +1,130 ps; `hv_bond_regs` 951 cells, +1,836 ps; `hv_bond_fork` 4 cells, +1,716 ps; `hv_bond_enc_out` 1,788 cells, 1,100 um2, +1,368 ps | `make synth-UNIT` |
 | bonded block: payload at 320 MHz, rate 7/8 (k_slot = 126), no shortening, every cycle used (specification's formula, no target) | 80.13 Gb/s at N = 4,096 and m_s = 26, 79.40 Gb/s at m_s = 63, at most 71.0 Gb/s with 256-slot frames | `doc/bond.rst` |
+| BCH codec: decoder input utilization, back-to-back codewords of W = 120 with 0 to 12 random errors, `msg_out` ready (requirement: at least 98%) | 100.00%, 4,840 words in 4,840 cycles | `make test-bch_top` (run utilization-9) |
+| BCH codec: codewords shorter than 16 words (requirement: one per 16 cycles at least) | one per 16.00 cycles, 40 codewords of 1 to 15 information words | `make test-bch_top` (run short-10) |
+| BCH codec: encoder, messages of W = 2 to 255 back to back, `cw_out` ready (requirement: `msg_in` held exactly one cycle per message) | `msg_in_tready` low in 254 cycles for 254 messages; each word out 1 cycle after it came in and the parity word 2 cycles after the last | `make test-bch_top` (run encoder-11) |
+| BCH codec: decoder latency from the parity word in to the last information word out, `msg_out` ready (specification: D + 4 = 292 cycles for every W and error count) | 292 cycles on every codeword of every run with `msg_out` always ready, W from 1 to 255, 0 to 12 errors, mixed lengths and the framing cases | `make test-bch_top` |
+| BCH codec: every codeword bit-exact against the model, with random stalls on every stream, errors past t, the t = 7 subcode word, the framing cases, resets in traffic and from random and unknown start states | 14 runs pass; the model matches galois's BCH on 18 encoded and 39 decoded codewords | `make test-bch_top`, `make test-bch_model` |
+| BCH codec behind the FEC: 100 frames of the layout build's 7/8 profile at N = 128 and Eb/N0 4.0 dB carrying 104 codewords of W = 30, every stage checked against the two models (no target) | 54 frames left wrong by the inner decoder (208 wrong bits), 53 codewords corrected, 3 failed, no codeword wrong without FAIL | `make test-chain` |
+| `hv_bch_top` at full size | 99,964 cells, 15,598 um2, slack +469 ps, on the locator queue's head into a Chien lane's mask register. Per unit (cells, worst setup slack with an ideal clock): four Chien lanes 10,629 to 11,396 each, `hv_bch_chien` 2,618 and +565 ps with its lanes; `hv_bch_keq` 14,769, +1,183 ps; `hv_bch_enc` 8,476, +1,380 ps, on `msg_in_tdata` into the registered M·w, and +1,833 ps on the feedback from the remainder to itself; `hv_bch_syndrome` 7,086, +1,435 ps; `hv_bch_buffer` 3,656 cells and six register-file macros, 2,216 um2, +1,393 ps; `hv_bch_dec_out` 5,354, +1,821 ps; `hv_bch_regs` 1,063, +1,344 ps; queues and top 13,061 | `make synth-bch` |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
 | `hv_syndrome` at full size | 76,084 cells, 10,443 um2, slack +730 ps | `make synth-hv_syndrome` |
 | `hv_encoder` at full size | 92,652 cells, slack +334 ps | `make synth-hv_encoder` |
@@ -366,6 +409,15 @@ irregular degree profiles, stage gating and the bonded block `hv_fec_bond`
 with its register header, together with the verification behind the results
 above. It has no known data corruption or hang.
 
+The BCH outer codec `hv_bch_top` followed as a third top level, with its
+specification (`doc/bch.rst`), the C++ model and galois checks, the top-level
+testbench, four unit tests, the chained run through the FEC, sixteen mutants,
+its lint, design-rule and synthesis builds, and rows 31 to 34 of the design
+review. `hv_fec_top` and `hv_fec_bond` are unchanged, except that the shared
+FIFO now reads zero past the last entry of a flop FIFO whose depth is not a
+power of two, which none of theirs has. The codec's coverage points, proofs,
+layouts and gate-level runs have not been done yet.
+
 The results table was filled from the targets it names. The bonded block's
 rows, the full-size top, the other units' line, the gate-level runs, the
 coverage and the CI times were measured on the release RTL, and the test
@@ -384,6 +436,20 @@ where the placer left them.
 Known issues, none of which corrupts data or hangs the block (details in
 `dv/known_issues.txt`):
 
+- The BCH codec's closure is not done: `make coverage` counts its lines and
+  branches (98.8% of its lines from its own tests) but does not yet require
+  its cover points, no formal proof covers its buffer and record queues, and
+  its units have not been laid out, proved equal after layout or simulated as
+  a netlist.
+- The BCH key-equation unit takes two cycles per Berlekamp-Massey iteration,
+  16 cycles for a codeword with errors, which is exactly the spacing of
+  codeword ends at `cw_in`.
+- The BCH testbench checks the decoder latency of a codeword's last
+  information word only, and only in runs whose `msg_out` is always ready. The
+  rule that each earlier word of a codeword without gaps leaves D + 4 cycles
+  after its own transfer is not checked, and no test saturates a BCH counter.
+- The chained run reads the primitives and the shared checkers through both
+  the FEC's and the codec's file lists, which the simulator accepts.
 - The layout-build K = 24 test profile keeps 4-cycles, because no 4-cycle-free
   table with δ = 2 and M ≤ 32 was found. It affects that profile's error rate
   only, and it decodes as the model predicts.
@@ -453,6 +519,8 @@ Known issues, none of which corrupts data or hangs the block (details in
 
 Not run:
 
+- Layout, equivalence after layout, formal proofs and gate-level simulation of
+  the BCH codec.
 - Layout at full size. The full-size design is synthesized with the stage built
   once and the top around it (`make synth`), see `syn/README.rst`.
 - Gate-level simulation of the routed netlists, of the full-size build, and
