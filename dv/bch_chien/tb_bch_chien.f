@@ -6,5 +6,5 @@ rtl/bch/hv_bch_mask_if.sv
 rtl/bch/hv_bch_chien_lane.sv
 rtl/bch/hv_bch_chien.sv
 rtl/check/hv_bch_chien_checker.sv
-dv/bch_chien/tb_bch_chien_binds.sv
+rtl/check/hv_bch_chien_binds.sv
 dv/bch_chien/tb_bch_chien.sv

@@ -5,10 +5,8 @@
 TESTS += bch_encout
 
 BCH_ENCOUT_DIR := $(BUILD)/bch_encout
-# The checkers are bound here until the shared list binds them
-BCH_ENCOUT_CHECKERS := $(if $(filter rtl/check/hv_bch_enc_checker.sv,$(shell cat $(CHECK_LIST))),, \
-  rtl/check/hv_bch_enc_checker.sv rtl/check/hv_bch_dec_out_checker.sv \
-  rtl/check/hv_bch_regs_checker.sv dv/bch_encout/tb_bch_encout_binds.sv)
+BCH_ENCOUT_CHECKERS := rtl/check/hv_bch_enc_checker.sv rtl/check/hv_bch_dec_out_checker.sv \
+  rtl/check/hv_bch_regs_checker.sv rtl/check/hv_bch_encout_binds.sv
 BCH_ENCOUT_SOURCES := -f $(CHECK_LIST) $(MACRO_MODELS) -f $(PRIM_LIST) \
   -f dv/bch_encout/tb_bch_encout.f $(BCH_ENCOUT_CHECKERS)
 BCH_ENCOUT_SEEDS := 1 2

@@ -11,4 +11,4 @@ rtl/bch/hv_bch_buffer.sv
 dv/bch_front/tb_bch_front.sv
 rtl/check/hv_bch_syndrome_checker.sv
 rtl/check/hv_bch_buffer_checker.sv
-dv/bch_front/tb_bch_front_binds.sv
+rtl/check/hv_bch_front_binds.sv

@@ -3,9 +3,7 @@
 TESTS += bch_keq
 
 BCH_KEQ_DIR := $(BUILD)/bch_keq
-# The checker is bound here until the shared list binds it
-BCH_KEQ_CHECKERS := $(if $(filter rtl/check/hv_bch_keq_checker.sv,$(shell cat $(CHECK_LIST))),, \
-  rtl/check/hv_bch_keq_checker.sv dv/bch_keq/tb_bch_keq_binds.sv)
+BCH_KEQ_CHECKERS := rtl/check/hv_bch_keq_checker.sv rtl/check/hv_bch_keq_binds.sv
 BCH_KEQ_SOURCES := -f $(CHECK_LIST) $(MACRO_MODELS) -f $(PRIM_LIST) -f dv/bch_keq/tb_bch_keq.f \
   $(BCH_KEQ_CHECKERS)
 BCH_KEQ_SEEDS := 1 2

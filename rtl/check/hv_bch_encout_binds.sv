@@ -1,4 +1,4 @@
-// Checker binds of the encoder, the decoder output stage and the registers for their unit test
+// Checker binds of the encoder, the decoder output stage and the register file
 
 bind hv_bch_enc hv_bch_enc_checker enc_checker (
     .clk          (clk),

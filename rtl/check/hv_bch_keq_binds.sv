@@ -1,4 +1,4 @@
-// Checker bind of the key-equation unit for its unit test
+// Checker bind of the key-equation unit
 
 bind hv_bch_keq hv_bch_keq_checker keq_checker (
     .clk             (clk),
