@@ -573,8 +573,9 @@ buffers each lane's coded slots and checks that the two instances still agree.
 
 Each fork is combinational. An instance's tvalid is the input tvalid gated by
 the other instance's tready and the fork's room, so in lockstep both instances
-see the same tvalid and take the transfer in the same cycle. Every tready of
-``hv_fec_top`` is a register, so the gating makes no loop.
+see the same tvalid and take the transfer in the same cycle. No tready of
+``hv_fec_top`` depends on an input other than ``rst_n``, so the gating makes
+no loop.
 
 A lane's framer takes slots from the head of its deskew FIFO and N from the
 head of its length FIFO, and writes one slot per cycle into its output
@@ -595,9 +596,11 @@ RAM wrapper builds them from register-file macros behind ``hv_fifo``'s
 two-entry output buffer. The coded-output FIFOs hold 66 slots of 161 bits
 (65 in the layout build). The length FIFOs (16 x 14 bits) and flag FIFOs
 (64 x 2 bits) are flops. Every tready of the shell comes from a registered
-count, and the lockstep compare is registered once. The one path from an input
-port to an output port is the APB bridge's decode of ``paddr`` and ``pwrite``
-into ``prdata`` and ``pslverr``, which is stable for the whole transfer.
+count, and the lockstep compare is registered once. Two kinds of path lead
+from an input port to an output port. ``rst_n`` gates every tready and tvalid
+output, ``pready`` and ``irq``, and the APB bridge decodes ``paddr`` and
+``pwrite`` into ``prdata`` and ``pslverr``, which is stable for the whole
+transfer.
 
 At full size ``make synth-bond`` synthesizes the shell with both instances as
 black boxes to 27,665 cells and 12,415 um2, of which each LLR lane takes 4,927

@@ -103,13 +103,15 @@ exactly one cycle per message, while the parity word goes out.
 A word transferred on ``msg_in`` in cycle c is offered on ``cw_out`` in cycle
 c + 1, and the parity word in cycle c + 2 after the message's last word. With
 ``cw_out_tready`` high, ``msg_in_tready`` is low only in the cycle after each
-message's last word. Backpressure on ``cw_out`` stops ``msg_in`` within two
-cycles and loses nothing.
+message's last word. While ``cw_out_tready`` is low, ``msg_in`` takes at most
+two more words of a message, and nothing is lost.
 
 A message longer than 255 words is cut. The 255th word is taken as the last,
-the parity word follows with ``tlast``, and the rest of the message, through
-its ``tlast``, is taken at one word per cycle and dropped. One framing event is
-counted when the 255th word is transferred without ``tlast``.
+and the parity word follows with ``tlast``. The encoder holds at most two words
+for ``cw_out``, and once the parity word is among them, the rest of the
+message, through its ``tlast``, is taken at one word per cycle and dropped,
+whatever ``cw_out`` does. One framing event is counted when the 255th word is
+transferred without ``tlast``.
 
 Decoder
 -------
@@ -203,10 +205,10 @@ low, so no port takes or offers a transfer. In the first cycle after reset,
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. A transfer completes with no
-wait state. Byte strobes are honored on every writable register. Writes to
-read-only registers have no effect and no error. An address outside the table
-answers with PSLVERR and reads zero.
+Registers are 32 bits wide at word addresses, and address bits 1:0 are
+ignored. A transfer completes with no wait state. Byte strobes are honored on
+every writable register. Writes to read-only registers have no effect and no
+error. An address outside the table answers with PSLVERR and reads zero.
 
 =======  ================  ====  ==========  =================================================
 offset   name              type  reset       fields
@@ -225,10 +227,14 @@ offset   name              type  reset       fields
 0x030    FRAMING           RO    0x0         framing events of both directions
 =======  ================  ====  ==========  =================================================
 
-ENC_ACTIVE is set while the encoder is inside a message or still holds a word
-to send. DEC_ACTIVE is set while the decoder is inside a packet or holds any
-word or record of a codeword. Both are clear once every transfer has ended and
-the outputs have drained.
+A read returns STATUS as it was in the read's setup phase. ENC_ACTIVE reads 1
+from the cycle after a message's first ``msg_in`` transfer through the cycle of
+its parity word's transfer on ``cw_out``, and while the rest of a cut message
+is dropped, through the cycle of its ``tlast`` transfer. DEC_ACTIVE reads 1
+from the cycle after a packet's first ``cw_in`` transfer through the cycle of
+its codeword's last ``msg_out`` transfer, and while the rest of a cut packet is
+dropped, through the cycle of its ``tlast`` transfer. A one-word packet does
+not set DEC_ACTIVE. Both read 0 in every other cycle.
 
 MESSAGES counts a codeword when its parity word is transferred on ``cw_out``.
 CODEWORDS, CORRECTED and FAILED count when a codeword's ``tlast`` word is
@@ -241,7 +247,9 @@ counter in the write's access phase, and a transfer in the cycle before that is
 lost.
 
 The interrupt status bits are set by the same events: FAIL by a codeword with
-FAIL transferred on ``msg_out``, FRAMING by each framing event. A write of 1
-clears a status bit, but a bit set by an event in the same cycle stays set.
+FAIL transferred on ``msg_out``, FRAMING by each framing event. A status bit
+is set in the cycle after the transfer that raises it. A write of 1 clears a
+status bit in the write's access phase, and an event in that cycle leaves it
+set.
 ``irq`` is high while any status bit is set with its enable. It is registered
 with them and changes in the same cycle as they do.

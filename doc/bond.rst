@@ -147,8 +147,9 @@ Descriptor and information streams
 transferred to both in the cycle in which both are ready, and on ``dec_desc``
 only when both lanes' length FIFOs also have room. The shell keeps the N of
 every decoder descriptor in a length FIFO of 16 entries per lane for the lane
-framers. The instances hold at most 8 queued descriptors each, so the length
-FIFOs never hold back a descriptor that the instances would take.
+framers. Each instance takes at most 11 decoder descriptors ahead of their
+data, so the length FIFOs never hold back a descriptor that the instances
+would take.
 
 ``enc_in`` is forked the same way. A beat is transferred to both instances in
 the cycle in which both are ready, lane 0 receiving bits 127:0 and lane 1 bits

@@ -286,7 +286,9 @@ bits     field     meaning
 
 A descriptor is invalid when its profile is not enabled in its stamped bank,
 N is outside 32..4096, S > D*k_slot, or S is nonzero in a build without
-shortening. Each descriptor FIFO holds 8 descriptors.
+shortening. A stream takes up to 8 descriptors into its FIFO and prepares up
+to 3 (decoder) or 5 (encoder) more, so at most 11 decoder and 13 encoder
+descriptors wait for their data.
 
 Decoder streams
 ~~~~~~~~~~~~~~~
@@ -391,11 +393,11 @@ for X, and the encoder emits Y and Z with their own information.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. A transfer completes with at most
-two wait states. Byte strobes are honored on every writable register and table
-word. Writes to read-only registers have no effect and no error. Counters are
-present only with the statistics option, and their addresses are unmapped
-without it.
+Registers are 32 bits wide at word addresses, and address bits 1:0 are
+ignored. A transfer completes with at most two wait states. Byte strobes are
+honored on every writable register and table word. Writes to read-only
+registers have no effect and no error. Counters are present only with the
+statistics option, and their addresses are unmapped without it.
 
 =======  ===============  ====  ==========  =================================================
 offset   name             type  reset       fields
@@ -469,7 +471,12 @@ bit  source             set when
 ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. Writing
 1 to a status bit clears it, unless the same source fires in that cycle, in
 which case the bit stays set. Decoder frame events are raised no later than
-the frame's last beat leaves on ``dec_out``.
+the frame's last beat leaves on ``dec_out``. ENC_FRAMES counts a frame two
+cycles after its last slot is transferred on ``enc_out``. ENC_INVALID,
+ENC_EARLY and ENC_MISSING are counted and raised no later than two cycles
+after the ``enc_in`` transfer that decides them: the first beat of an invalid
+descriptor's packet, the early tlast beat, or the frame's last information
+beat. A read whose setup phase is that cycle or later sees the event.
 
 Profile table words
 ~~~~~~~~~~~~~~~~~~~
@@ -492,7 +499,7 @@ word        field     bits
 Table words read back as written. Their contents are undefined after reset,
 and a commit reads the CFG word of all eight profiles, so software writes the
 CFG word of every profile of a bank (with ENABLE clear where unused) before its
-first commit. Address bits 1:0 are ignored.
+first commit.
 
 Tables and commit
 -----------------
