@@ -152,7 +152,7 @@ module hv_bch_top
   ) u_syndrome_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (syndromes.valid),
+      .push     (syndromes.valid && syndromes.ready),
       .push_data(syndromes.record),
       .pop      (queued_syndromes.valid && queued_syndromes.ready),
       .pop_data (queued_syndromes.record),
@@ -179,7 +179,7 @@ module hv_bch_top
   ) u_locator_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (locators.valid),
+      .push     (locators.valid && locators.ready),
       .push_data(locators.record),
       .pop      (queued_locators.valid && queued_locators.ready),
       .pop_data (queued_locators.record),
