@@ -238,7 +238,8 @@ module hv_bond_apb_checker
   else $error("prdata 0x%08h, expected 0x%08h", $sampled(prdata), $sampled(expected_data));
 
   // APB protocol on the links. The bridge ends an instance-window transfer with lane 0, so both
-  // lane links hold their access until lane 0 is ready, lane 1's only until it answers.
+  // lane links hold their access until lane 0 is ready, lane 1's only until it answers. pwdata is
+  // checked only on writes, because APB4 leaves it free during a read and the bridge passes it on.
   for (genvar k = 0; k < LINKS; k++) begin : g_link
     logic leader_ready;
     if (k == SHELL_LINK) begin : g_shell
@@ -256,27 +257,19 @@ module hv_bond_apb_checker
     setup_then_access :
     assert property (link_psel[k] && !link_penable[k] |=> link_psel[k] && link_penable[k] &&
         $stable(
-        link_paddr[k]
-    ) && $stable(
-        link_pwrite[k]
-    ) && $stable(
+        {link_paddr[k], link_pwrite[k], link_pstrb[k]}
+    ) && (!link_pwrite[k] || $stable(
         link_pwdata[k]
-    ) && $stable(
-        link_pstrb[k]
-    ))
+    )))
     else $error("link %0d setup phase not followed by its access phase", k);
 
     access_held_until_ready :
     assert property (link_psel[k] && link_penable[k] && !leader_ready |=> link_psel[k] &&
         link_penable[k] && $stable(
-        link_paddr[k]
-    ) && $stable(
-        link_pwrite[k]
-    ) && $stable(
+        {link_paddr[k], link_pwrite[k], link_pstrb[k]}
+    ) && (!link_pwrite[k] || $stable(
         link_pwdata[k]
-    ) && $stable(
-        link_pstrb[k]
-    ))
+    )))
     else $error("link %0d access phase dropped before ready", k);
   end
 

@@ -162,15 +162,17 @@ module hv_bond_top_checker
   assert property (!fault && dec_out_tvalid && !dec_out_tlast |-> dec_out_tuser == '0)
   else $error("status on a dec_out beat that is not a pair's last");
 
-  // APB4: setup then access, and the request held until pready
+  // APB4: setup then access, and the request held until pready, with pwdata only on writes
   apb_access_follows_setup :
   assert property (psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by its access phase");
 
   apb_request_holds :
   assert property (psel && penable && !pready |=> psel && penable && $stable(
-      {paddr, pwrite, pwdata, pstrb}
-  ))
+      {paddr, pwrite, pstrb}
+  ) && (!pwrite || $stable(
+      pwdata
+  )))
   else $error("APB request changed or dropped before pready");
 
   apb_outputs_known :
