@@ -493,6 +493,63 @@ task automatic test_encoder();
   if (enc_holds != enc_ends) fail("msg_in_tready not low exactly one cycle per message");
 endtask
 
+// Holds of msg_out from the first decoded word of back-to-back codewords, with enough codewords
+// queued that cw_in still offers words after the release. Through a hold of LONG_HOLD cycles the
+// decoder would take in more words than a buffer of its size holds, so cw_in must stop.
+localparam longint LONG_HOLD = 4000;
+
+task automatic hold_once(int words, longint length);
+  longint codewords = (length + decoder_latency) / SPACING + 16;
+  longint ends_before = dec_ends;
+  longint out_before = tb_bch_counter(COUNTER_CODEWORDS);
+  longint taken;
+  longint delivered;
+  hold_length = length;
+  hold_start = -1;
+  hold_end = -1;
+  hold_first_offer = -1;
+  hold_stop = -1;
+  hold_resume = -1;
+  hold_owed_most = 0;
+  hold_armed = 1'b1;
+  for (int i = 0; i < int'(codewords); i++) push_codeword(words, (7 * i) % 12, PATTERN_RANDOM);
+  drain();
+
+  taken = dec_ends - ends_before;
+  delivered = tb_bch_counter(COUNTER_CODEWORDS) - out_before;
+  $display("hold: %0d codewords owed at most, %0d taken and %0d out", hold_owed_most, taken,
+           delivered);
+  if (hold_stop >= 0)
+    $display(
+        "hold: cw_in stopped in cycle %0d after %0d codewords, took words again in cycle %0d",
+        hold_stop,
+        hold_stop_ends - ends_before,
+        hold_resume
+    );
+  else $display("hold: cw_in never stopped, took words again in cycle %0d", hold_resume);
+  if (hold_first_offer != hold_start)
+    fail($sformatf(
+         "first decoded word of the hold offered in cycle %0d, due in cycle %0d",
+         hold_first_offer,
+         hold_start
+         ));
+  if (taken != codewords || delivered != codewords)
+    fail($sformatf(
+         "%0d codewords on cw_in and %0d on msg_out, expected %0d", taken, delivered, codewords));
+  if (hold_stop >= 0) cover_hit("cw_in_hold_stop");
+  else if (length >= LONG_HOLD)
+    fail($sformatf("cw_in took words through a hold of %0d cycles", length));
+  if (hold_resume < 0) fail("cw_in took no word after the hold");
+endtask
+
+task automatic test_hold();
+  longint holds[$] = '{200, 250, 300, 400, LONG_HOLD};
+  int sizes[$] = '{1, 5, 15};
+  set_flow(0, 0, 0, 0);
+  dec_timed = 1'b0;
+  foreach (sizes[s]) foreach (holds[h]) hold_once(sizes[s], holds[h]);
+endtask
+
 // Figures and cover points of every run
 function automatic void report();
   $display("cycles %0d, cw_out words checked %0d, msg_out words checked %0d", cycle,
@@ -551,6 +608,7 @@ initial begin
     "utilization": test_utilization();
     "short": test_short();
     "encoder": test_encoder();
+    "hold": test_hold();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
   check_counters();

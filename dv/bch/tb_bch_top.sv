@@ -63,6 +63,7 @@ module tb_bch_top;
   localparam int PATTERN_SUBCODE = 4;
 
   localparam int COUNTER_MESSAGES = 0;
+  localparam int COUNTER_CODEWORDS = 1;
   localparam int COUNTER_FRAMING = 4;
   localparam int COUNTERS = 5;
 
@@ -213,6 +214,7 @@ module tb_bch_top;
       "dec_words_255",
       "msg_out_stall_inside",
       "cw_in_spacing_hold",
+      "cw_in_hold_stop",
       "counters_checked",
       "status_active_seen",
       "irq_raised",
@@ -274,6 +276,20 @@ module tb_bch_top;
   logic msg_out_held_last;
   logic [USER_W-1:0] msg_out_held_user;
   bit cw_in_spacing_watch = 1'b0;
+  bit msg_out_early = 1'b0;
+  longint cw_in_blocked = 0;
+
+  // A hold of msg_out_tready, armed by a test, starts in the cycle in which the first decoded word
+  // of the next codeword on cw_in is due on msg_out
+  bit hold_armed = 1'b0;
+  longint hold_length = 0;
+  longint hold_start = -1;
+  longint hold_end = -1;
+  longint hold_first_offer = -1;
+  longint hold_stop = -1;
+  longint hold_stop_ends = 0;
+  longint hold_resume = -1;
+  int hold_owed_most = 0;
 
   function automatic bit work_pending();
     return jobs[MSG_STREAM].size() > 0 || jobs[CW_STREAM].size() > 0 || driver_active[MSG_STREAM] ||
@@ -543,6 +559,7 @@ module tb_bch_top;
     bit msg_in_valid;
     bit cw_in_valid;
     bit any_transfer;
+    bit hold_next;
     logic next_valid;
     logic [WORD_W-1:0] next_data;
     logic next_last;
@@ -621,6 +638,39 @@ module tb_bch_top;
         cover_hit("msg_out_stall_inside");
       end
 
+      // A word may be offered on msg_out only once its codeword has ended on cw_in
+      if (msg_out_tvalid === 1'b1 && msg_out_tready !== 1'b1 && tb_bch_pending_msg_out() == 0) begin
+        if (!msg_out_early)
+          fail($sformatf(
+               "msg_out offers word %h last %b of a codeword that has not ended on cw_in",
+               msg_out_tdata,
+               msg_out_tlast
+               ));
+        msg_out_early = 1'b1;
+      end else begin
+        msg_out_early = 1'b0;
+      end
+
+      // Held msg_out
+      if (hold_armed && cw_in_tvalid && cw_in_tready) begin
+        hold_armed = 1'b0;
+        hold_start = cycle + decoder_latency + longint'(driver_length[CW_STREAM] == 2);
+        hold_end   = hold_start + hold_length;
+        $display("hold: W %0d, msg_out held for %0d cycles from cycle %0d",
+                 driver_length[CW_STREAM] - 1, hold_length, hold_start);
+      end
+      if (hold_start >= 0 && hold_first_offer < 0 && msg_out_tvalid) hold_first_offer = cycle;
+      cw_in_blocked = cw_in_tvalid && !cw_in_tready ? cw_in_blocked + 1 : 0;
+      if (cycle >= hold_start && cycle < hold_end && dec_expected.size() > hold_owed_most)
+        hold_owed_most = dec_expected.size();
+      if (hold_stop < 0 && cw_in_blocked == SPACING && cycle - SPACING + 1 >= hold_start &&
+          cycle - SPACING + 1 < hold_end) begin
+        hold_stop = cycle - SPACING + 1;
+        hold_stop_ends = dec_ends;
+      end
+      if (hold_end >= 0 && hold_resume < 0 && cycle >= hold_end && cw_in_tvalid && cw_in_tready)
+        hold_resume = cycle;
+
       if (apb_write_to(hv_bch_pkg::REG_CONTROL, hv_bch_pkg::CONTROL_CLEAR_COUNTERS))
         tb_bch_clear_counters();
       if (psel && penable && pready === 1'b1 && pwrite && paddr == hv_bch_pkg::REG_IRQ_ENABLE &&
@@ -669,6 +719,7 @@ module tb_bch_top;
     if (idle_cycles > WATCHDOG_CYCLES) $fatal(1, "no transfer for %0d cycles", idle_cycles);
 
     // Next cycle
+    hold_next = cycle + 1 >= hold_start && cycle + 1 < hold_end;
     if (reset_cycles > 0) begin
       reset_cycles--;
       reset_next = 1'b1;
@@ -697,7 +748,7 @@ module tb_bch_top;
     cw_in_tdata <= next_data;
     cw_in_tlast <= next_last;
     cw_out_tready <= tb_bch_random(100) >= cw_out_stall_percent;
-    msg_out_tready <= tb_bch_random(100) >= msg_out_stall_percent;
+    msg_out_tready <= tb_bch_random(100) >= msg_out_stall_percent && !hold_next;
 
     if (reset_next || (psel && penable)) begin
       psel <= 1'b0;

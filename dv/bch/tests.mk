@@ -13,7 +13,7 @@ BCH_CFLAGS := -CFLAGS -I$(CURDIR)/dv/bch_model
 
 # Test and seed of every Verilator run
 BCH_RUNS := random:1 random:2 lengths:3 errors:4 subcode:5 framing:6 regs:7 reset:8 utilization:9 \
-  short:10 encoder:11
+  short:10 encoder:11 hold:12
 
 # Runs in the simulator: from a random start state, from unknown values, and with stalls. They
 # carry fewer codewords, because a cycle costs far more there.

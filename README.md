@@ -170,7 +170,7 @@ shell's units also have unit tests of their own (`dv/bond_shell`,
 `dv/bond_lane`, `dv/bond_top`), which run in Verilator with coverage and in the
 simulator.
 
-The BCH codec has a top-level testbench (`dv/bch/README.rst`) of eleven
+The BCH codec has a top-level testbench (`dv/bch/README.rst`) of twelve
 Verilator runs with line and branch coverage and three simulator runs, one from
 random initial state and one from unknown values, all checked against the C++
 model of `dv/bch_model`. That model is in turn checked against galois's own BCH
