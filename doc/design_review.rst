@@ -6,7 +6,8 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the budgets. Every fault below was shown with a failing
 case, and the plan was fixed before the RTL was written, except row 30, which
 a review of the bonded block's RTL found. Rows 31 to 34 come from the review
-of the BCH outer codec's plan. The last column names
+of the BCH outer codec's plan, and row 35 from a review of its RTL. The last
+column names
 the test or run that covers each case. A case whose test has not landed yet
 says so.
 
@@ -529,3 +530,18 @@ data.
      - ``make test-bch_top``, subcode run: a t = 7 subcode codeword between
        good codewords. ``make test-bch_keq``: the key-equation unit driven
        with such syndromes.
+   * - 35
+     - Codewords of W = 1 back to back with ``msg_out_tready`` held low for
+       250 cycles: the locator queue fills, and in the cycle in which Chien
+       search pops it, the queue takes the key-equation unit's held record
+       while that unit sees ready low and offers the record again. The record
+       is queued twice, every later codeword gets the wrong locator, and the
+       decoder hangs waiting for buffer words.
+     - high
+     - Both record queues push only on valid and ready. A checker bound to
+       each queue asserts that its count follows the transfers on its two
+       sides.
+     - ``make test-bch_top``, hold run: W = 1, 5 and 15 back to back with
+       ``msg_out`` held for 200 to 4,000 cycles, every codeword out once and
+       in order, ``cw_in`` stopped in the long hold and taking words after
+       each release.

@@ -279,7 +279,7 @@ slow corner and 3.125 ns.
 | BCH codec: codewords shorter than 16 words (requirement: one per 16 cycles at least) | one per 16.00 cycles, 40 codewords of 1 to 15 information words | `make test-bch_top` (run short-10) |
 | BCH codec: encoder, messages of W = 2 to 255 back to back, `cw_out` ready (requirement: `msg_in` held exactly one cycle per message) | `msg_in_tready` low in 254 cycles for 254 messages; each word out 1 cycle after it came in and the parity word 2 cycles after the last | `make test-bch_top` (run encoder-11) |
 | BCH codec: decoder latency from the parity word in to the last information word out, `msg_out` ready (specification: D + 4 = 292 cycles for every W and error count) | 292 cycles on every codeword of every run with `msg_out` always ready, W from 1 to 255, 0 to 12 errors, mixed lengths and the framing cases | `make test-bch_top` |
-| BCH codec: every codeword bit-exact against the model, with random stalls on every stream, errors past t, the t = 7 subcode word, the framing cases, resets in traffic and from random and unknown start states | 14 runs pass; the model matches galois's BCH on 18 encoded and 39 decoded codewords | `make test-bch_top`, `make test-bch_model` |
+| BCH codec: every codeword bit-exact against the model, with random stalls on every stream, `msg_out` held for 200 to 4,000 cycles behind back-to-back short codewords, errors past t, the t = 7 subcode word, the framing cases, resets in traffic and from random and unknown start states | 15 runs pass; the model matches galois's BCH on 18 encoded and 39 decoded codewords | `make test-bch_top`, `make test-bch_model` |
 | BCH codec behind the FEC: 100 frames of the layout build's 7/8 profile at N = 128 and Eb/N0 4.0 dB carrying 104 codewords of W = 30, every stage checked against the two models (no target) | 54 frames left wrong by the inner decoder (208 wrong bits), 53 codewords corrected, 3 failed, no codeword wrong without FAIL | `make test-chain` |
 | `hv_bch_top` at full size | 99,960 cells, 15,589 um2, slack +384 ps, on Chien search's first-word flag into a lane's mask register. Per unit (cells, worst setup slack with an ideal clock): four Chien lanes 10,559 to 11,480 each, `hv_bch_chien` 2,629 and +574 ps with its lanes, on the locator queue's head into a lane's mask register; `hv_bch_keq` 14,757, +1,156 ps; `hv_bch_enc` 8,432, +1,474 ps, on `msg_in_tdata` into the registered M·w, and +1,799 ps on the feedback from the remainder to itself; `hv_bch_syndrome` 7,121, +1,450 ps; `hv_bch_buffer` 3,648 cells and six register-file macros, 2,215 um2, +1,377 ps; `hv_bch_dec_out` 5,353, +1,815 ps; `hv_bch_regs` 1,065, +1,360 ps; queues and top 13,033 | `make synth-bch` |
 | `hv_egress` at full size, with the soft output | 56,406 cells, 8,258 um2, slack +1,082 ps | `make synth-hv_egress` |
