@@ -7,6 +7,13 @@ endclass
 class tb_bond_apb_driver extends tb_apb_driver;
   protected virtual tb_bond_if bond;
 
+  // With vary_read_pwdata set, a read drives a new pwdata in each of its cycles, as an APB4
+  // requester may, because a read transfer does not hold the write data. The counts give the
+  // reads so driven and the access cycles after a wait state in which pwdata changed again.
+  bit vary_read_pwdata;
+  int unsigned varied_reads;
+  int unsigned varied_wait_states;
+
   function new(virtual tb_fec_if bus, virtual tb_bond_if bond, tb_shared shared, tb_random random);
     super.new(bus, shared, random);
     this.bond = bond;
@@ -17,8 +24,18 @@ class tb_bond_apb_driver extends tb_apb_driver;
       @(posedge bus.clk);
       step();
       bond.window <= window_of(current);
+      if (vary_read_pwdata && current != null && !current.write) vary_pwdata();
     end
   endtask
+
+  // A value that differs from the one of the cycle that ends here
+  protected function void vary_pwdata();
+    logic [APB_DATA_W-1:0] value = APB_DATA_W'(random.next());
+    if (value === bus.pwdata) value = ~value;
+    bus.pwdata <= value;
+    if (!access) varied_reads++;
+    else if (current.wait_states > 0) varied_wait_states++;
+  endfunction
 
   // A request of the base class goes to the broadcast window
   protected function logic [1:0] window_of(tb_apb_request item);

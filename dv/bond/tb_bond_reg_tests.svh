@@ -1,3 +1,11 @@
+// A queued APB transfer and the response that the test expects of it
+class tb_bond_apb_check extends tb_bond_apb_request;
+  logic [APB_DATA_W-1:0] expected;
+  logic [APB_DATA_W-1:0] mask = '1;
+  bit expect_error;
+  string when;
+endclass
+
 // Register, ECC, lockstep, reset and output stall tests of the bonded block
 class tb_bond_reg_tests extends tb_bond_tests;
 
@@ -32,6 +40,9 @@ class tb_bond_reg_tests extends tb_bond_tests;
   // ECC_INJECT of each lane as last written, ARM clear
   protected logic [APB_DATA_W-1:0] inject_fields[LANES] = '{default: '0};
 
+  // APB transfers queued back to back
+  protected tb_bond_apb_check batch[$];
+
   function new(virtual tb_fec_if lane0, virtual tb_fec_if lane1, virtual tb_bond_if bond);
     super.new(lane0, lane1, bond);
   endfunction
@@ -46,6 +57,7 @@ class tb_bond_reg_tests extends tb_bond_tests;
       "lockstep": test_lockstep();
       "lockstep_groups": test_lockstep_groups();
       "lockstep_apb": test_lockstep_apb();
+      "apb_reads": test_apb_reads();
       "enc_stall": test_enc_stall();
       "reset": test_reset(12);
       "reset_short": test_reset(1);
@@ -1234,6 +1246,313 @@ class tb_bond_reg_tests extends tb_bond_tests;
     end
     $display("cycle %0d: shell counters %s: %0d %0d %0d %0d", bond.cycle, when, data[0], data[1],
              data[2], data[3]);
+  endtask
+
+  // APB reads with a changing pwdata
+
+  // Reads of every window whose pwdata changes in each cycle of the transfer, which a read leaves
+  // undefined. They take ID after idle cycles, every register after reset, table words with their
+  // wait state, back to back with writes that must land, during a commit, and in the first cycle
+  // after reset.
+  task test_apb_reads();
+    int entries[PROFILES];
+    string name;
+    env.bond_apb.vary_read_pwdata = 1'b1;
+
+    // ID, or SHELL_STATUS in the shell window, each after ten idle cycles
+    for (int window = BROADCAST; window <= SHELL_WINDOW; window++) begin
+      if (window == SHELL_WINDOW) name = "shell SHELL_STATUS";
+      else name = {window_name(window), " ID"};
+      env.cycles(10);
+      $display("cycle %0d: %s read after ten idle cycles", bond.cycle, name);
+      if (window == SHELL_WINDOW) check_shell(SHELL_STATUS_OFFSET, "after ten idle cycles");
+      else env.check_at(at(window, ADDR_ID), ID_VALUE, {name, " after ten idle cycles"});
+    end
+
+    register_reads();
+
+    // Table words of the active bank, then writes of the inactive bank read back
+    env.setup_tables(PROFILES - 1);
+    lane_irq_status();
+    table_reads(8);
+    written_reads(6);
+
+    // Table words of both banks while the inactive one is committed
+    env.choose_entries(PROFILES - 1, entries);
+    env.load_bank(entries);
+    env.commit_start();
+    commit_reads();
+    env.commit_finish();
+
+    // The first read of each round starts in the first cycle after reset
+    for (int window = BROADCAST; window <= SHELL_WINDOW; window++) first_cycle_reads(window, 1'b0);
+    first_cycle_reads(BROADCAST + random.below(SHELL_WINDOW), 1'b1);
+
+    $display("APB: %0d reads with pwdata changed in every cycle, %0d wait states among them",
+             env.bond_apb.varied_reads, env.bond_apb.varied_wait_states);
+    if (env.bond_apb.varied_wait_states == 0)
+      env.shared.error("testbench: no read with a changing pwdata had a wait state");
+    check_in_lockstep("APB read test");
+  endtask
+
+  // Every instance register in the three instance windows, every shell register, and unmapped
+  // offsets of each window, all back to back
+  task register_reads();
+    logic [APB_ADDR_W-1:0] registers[$] = '{
+        ADDR_ID,
+        ADDR_BUILD,
+        ADDR_CTRL,
+        ADDR_STATUS,
+        ADDR_IRQ_STATUS,
+        ADDR_IRQ_ENABLE,
+        ADDR_ECC_CORRECTED,
+        ADDR_ECC_UNCORRECT,
+        ADDR_ECC_CAPTURE,
+        ADDR_ECC_INJECT
+    };
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h018, 12'h050, 12'h7FC};
+    logic [APB_ADDR_W-1:0] offset;
+    logic [APB_DATA_W-1:0] value;
+    bit error;
+    for (int n = 0; n < COUNTERS; n++) registers.push_back(APB_ADDR_W'(ADDR_COUNTERS + 4 * n));
+    for (int window = BROADCAST; window < SHELL_WINDOW; window++) begin
+      foreach (registers[n]) begin
+        offset = registers[n];
+        value  = lane_value(offset);
+        error  = offset >= ADDR_COUNTERS && offset < ADDR_ECC_CORRECTED && !has_statistics;
+        queue_read(window, offset, env.regs.window_read(window, offset, value, value),
+                   "after reset", '1, error);
+      end
+      foreach (unmapped[n]) queue_read(window, unmapped[n], '0, "unmapped", '1, 1'b1);
+    end
+    for (int n = 0; n < SHELL_REGISTERS + 2; n++) begin
+      offset = APB_ADDR_W'(4 * n);
+      value  = env.regs.shell_read(offset, 1'b0, 1'b0, error);
+      queue_read(SHELL_WINDOW, offset, value, "after reset", '1, error);
+    end
+    queue_read(SHELL_WINDOW, ADDR_TABLE, '0, "unmapped", '1, 1'b1);
+    run_batch();
+  endtask
+
+  // Words of the active bank through each instance window, as single reads and back to back
+  task table_reads(int count);
+    int bank = env.shared.active_bank;
+    int profile;
+    int word;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] value;
+    repeat (count) begin
+      profile = random.below(PROFILES);
+      word = random.below(PROFILE_WORDS);
+      address = env.table_address(bank, profile, word);
+      value = tb_table_word(bank, profile, word);
+      check_lanes(address, value, value, $sformatf("table word %0d of profile %0d", word, profile));
+      for (int window = BROADCAST; window < SHELL_WINDOW; window++)
+      queue_read(window, address, value, "table word");
+      queue_read(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET, APB_DATA_W'(env.regs.irq_enable),
+                 "between table words");
+    end
+    run_batch();
+  endtask
+
+  // Writes between reads: words of the inactive bank, whole and then under random strobes,
+  // IRQ_ENABLE, SHELL_IRQ_ENABLE and each lane's ECC_INJECT, each read back in every window
+  task written_reads(int count);
+    int bank = 1 - env.shared.active_bank;
+    int profile;
+    int word;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] value;
+    logic [3:0] strobe;
+    string when;
+    env.wait_inactive_free();
+    repeat (count) begin
+      profile = random.below(PROFILES);
+      word = random.below(PROFILE_WORDS);
+      address = env.table_address(bank, profile, word);
+      value = APB_DATA_W'(random.next());
+      queue_write(BROADCAST, address, value, 4'hf, 1'b0, "table word");
+      tb_table_write(bank, profile, word, value, 'hf);
+      value = tb_table_word(bank, profile, word);
+      queue_read(BROADCAST + random.below(SHELL_WINDOW), address, value,
+                 "table word after a write");
+      value  = APB_DATA_W'(random.next());
+      strobe = 4'(random.next());
+      queue_write(BROADCAST, address, value, strobe, 1'b0, "table word under strobes");
+      tb_table_write(bank, profile, word, value, int'(strobe));
+      for (int window = BROADCAST; window < SHELL_WINDOW; window++)
+      queue_read(window, address, tb_table_word(bank, profile, word),
+                 "table word after a write under strobes");
+    end
+
+    value = APB_DATA_W'(random.next()) & env.irq_sources();
+    queue_write(BROADCAST, ADDR_IRQ_ENABLE, value, 4'hf, 1'b0, "IRQ_ENABLE");
+    for (int window = BROADCAST; window < SHELL_WINDOW; window++)
+      queue_read(window, ADDR_IRQ_ENABLE, value, "IRQ_ENABLE after a write");
+    queue_write(BROADCAST, ADDR_IRQ_ENABLE, env.irq_enable, 4'hf, 1'b0, "IRQ_ENABLE back");
+    queue_read(LANE1_WINDOW, ADDR_IRQ_ENABLE, env.irq_enable, "IRQ_ENABLE written back");
+
+    queue_shell_write(SHELL_IRQ_ENABLE_OFFSET, APB_DATA_W'(random.next()));
+    queue_read(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET, APB_DATA_W'(env.regs.irq_enable),
+               "SHELL_IRQ_ENABLE after a write");
+    queue_shell_write(SHELL_IRQ_ENABLE_OFFSET, tb_bond_regs_model::SHELL_IRQ_ENABLE_RESET_VALUE);
+    queue_read(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET, APB_DATA_W'(env.regs.irq_enable),
+               "SHELL_IRQ_ENABLE written back");
+
+    if (has_ecc)
+      for (int lane = 0; lane < LANES; lane++) begin
+        value = unarmed_inject();
+        queue_write(LANE0_WINDOW + lane, ADDR_ECC_INJECT, value, 4'hf, 1'b0, "ECC_INJECT");
+        inject_fields[lane] = value;
+        when = $sformatf("ECC_INJECT after a write through lane %0d's window", lane);
+        for (int window = BROADCAST; window < SHELL_WINDOW; window++) begin
+          value = env.regs.window_read(window, ADDR_ECC_INJECT, inject_fields[0], inject_fields[1]);
+          queue_read(window, ADDR_ECC_INJECT, value, when);
+        end
+      end
+    run_batch();
+  endtask
+
+  // While a commit is pending, words of the bank being committed and of the active bank through
+  // each instance window
+  task commit_reads();
+    int bank;
+    int profile;
+    int word;
+    logic [APB_ADDR_W-1:0] address;
+    for (int n = 0; n < 6; n++) begin
+      bank = n % 2 == 0 ? 1 - env.shared.active_bank : env.shared.active_bank;
+      profile = random.below(PROFILES);
+      word = n < 2 ? 0 : random.below(PROFILE_WORDS);
+      address = env.table_address(bank, profile, word);
+      for (int window = BROADCAST; window < SHELL_WINDOW; window++)
+      queue_read(window, address, tb_table_word(bank, profile, word), "table word during a commit");
+    end
+    run_batch();
+  endtask
+
+  // A reset with transfers queued behind it, so that the first read starts in the first cycle in
+  // which rst_n is high: ID (SHELL_STATUS in the shell window) or a table word, whose contents
+  // reset leaves undefined, then writes of IRQ_ENABLE and SHELL_IRQ_ENABLE read back and their
+  // reset values written back. The expected values are reset values, because the environment
+  // resets its models while the transfers wait.
+  task first_cycle_reads(int window, bit table_word);
+    tb_bond_regs_model fresh = new(has_statistics);
+    logic [APB_DATA_W-1:0] enable_reset = env.irq_enable_reset();
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_ADDR_W-1:0] address;
+    bit error;
+    int length = random.between(1, 12);
+    string when = $sformatf("in the first cycle after a reset of %0d cycles", length);
+    string name;
+    if (table_word) begin
+      address = env.table_address(random.below(BANKS), random.below(PROFILES),
+                                  random.below(PROFILE_WORDS));
+      queue_read(window, address, '0, when, '0);
+    end else if (window == SHELL_WINDOW) queue_read(window, SHELL_STATUS_OFFSET, '0, when);
+    else queue_read(window, ADDR_ID, ID_VALUE, when);
+
+    value = APB_DATA_W'(random.next()) & env.irq_sources();
+    queue_write(BROADCAST, ADDR_IRQ_ENABLE, value, 4'hf, 1'b0, "IRQ_ENABLE after reset");
+    for (int lane_window = BROADCAST; lane_window < SHELL_WINDOW; lane_window++)
+      queue_read(lane_window, ADDR_IRQ_ENABLE, value, "IRQ_ENABLE written after reset");
+    queue_write(BROADCAST, ADDR_IRQ_ENABLE, enable_reset, 4'hf, 1'b0, "IRQ_ENABLE back");
+    value = APB_DATA_W'(random.next());
+    error = fresh.shell_write(SHELL_IRQ_ENABLE_OFFSET, value, 4'hf);
+    queue_write(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET, value, 4'hf, error,
+                "SHELL_IRQ_ENABLE after reset");
+    queue_read(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET, APB_DATA_W'(fresh.irq_enable),
+               "SHELL_IRQ_ENABLE written after reset");
+    queue_write(SHELL_WINDOW, SHELL_IRQ_ENABLE_OFFSET,
+                tb_bond_regs_model::SHELL_IRQ_ENABLE_RESET_VALUE, 4'hf, 1'b0,
+                "SHELL_IRQ_ENABLE back");
+    queue_read(window == SHELL_WINDOW ? BROADCAST : window, ADDR_ID, ID_VALUE,
+               "after writes that followed reset");
+
+    if (table_word) name = "a table word";
+    else if (window == SHELL_WINDOW) name = "SHELL_STATUS";
+    else name = "ID";
+    $display("cycle %0d: reset of %0d cycles, then a %s read of %s", bond.cycle, length,
+             window_name(window), name);
+    fork
+      env.reset(length, 1'b0);
+      // The environment raises hold at a falling edge and starts reset at the next rising one.
+      // The transfers are queued at that rising edge, which no length of reset can race.
+      begin
+        while (!env.shared.hold) @(posedge lane0.clk);
+        foreach (batch[n]) env.apb.request(batch[n]);
+      end
+    join
+    inject_fields = '{default: '0};
+    finish_batch();
+  endtask
+
+  // Transfers queued together, each starting in the cycle after the one before completes
+
+  function void queue_read(int window, logic [APB_ADDR_W-1:0] offset,
+                           logic [APB_DATA_W-1:0] expected, string when,
+                           logic [APB_DATA_W-1:0] mask = '1, bit expect_error = 1'b0);
+    tb_bond_apb_check item = new();
+    item.write = 1'b0;
+    item.window = 2'(window);
+    item.address = offset;
+    item.expected = expected;
+    item.mask = mask;
+    item.expect_error = expect_error;
+    item.when = when;
+    batch.push_back(item);
+  endfunction
+
+  function void queue_write(int window, logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data,
+                            logic [3:0] strobe, bit expect_error, string when);
+    tb_bond_apb_check item = new();
+    item.write = 1'b1;
+    item.window = 2'(window);
+    item.address = offset;
+    item.data = data;
+    item.strobe = strobe;
+    item.expect_error = expect_error;
+    item.when = when;
+    batch.push_back(item);
+  endfunction
+
+  // A shell write, and the model follows it
+  function void queue_shell_write(logic [APB_ADDR_W-1:0] offset, logic [APB_DATA_W-1:0] data);
+    bit error = env.regs.shell_write(offset, data, 4'hf);
+    queue_write(SHELL_WINDOW, offset, data, 4'hf, error, env.regs.shell_name(offset));
+  endfunction
+
+  task run_batch();
+    foreach (batch[n]) env.apb.request(batch[n]);
+    finish_batch();
+  endtask
+
+  // Waits for every queued transfer and checks its response
+  task finish_batch();
+    tb_bond_apb_check item;
+    string kind;
+    string access;
+    while (batch.size() > 0) begin
+      item = batch.pop_front();
+      while (!item.done) env.cycles(1);
+      kind = item.write ? "write" : "read";
+      access = $sformatf("%s %s of 0x%03h %s", window_name(int'(item.window)), kind, item.address,
+                         item.when);
+      if (item.error !== item.expect_error)
+        env.shared.error($sformatf(
+                         "%s: PSLVERR expected %b seen %b", access, item.expect_error, item.error));
+      if (item.write) continue;
+      if (item.error && item.read_data !== '0)
+        env.shared.error($sformatf("%s: PSLVERR with data 0x%08h", access, item.read_data));
+      if ((item.read_data & item.mask) !== (item.expected & item.mask))
+        env.shared.error($sformatf(
+                         "%s: expected 0x%08h seen 0x%08h (mask 0x%08h)",
+                         access,
+                         item.expected,
+                         item.read_data,
+                         item.mask
+                         ));
+    end
   endtask
 
   // Coded lane stalls

@@ -97,7 +97,7 @@ $(foreach build,$(TB_BOND_BUILDS),$(eval $(call tb_bond_profiles,$(build))) \
 
 # Register, ECC, lockstep, reset and coded lane stall runs
 TB_BOND_REG_RUNS_bond_layout := registers:231 commit:232 lane_errors:233 lockstep:234 \
-  lockstep_groups:235 enc_stall:236 reset:237 reset_short:238 lockstep_apb:239
+  lockstep_groups:235 enc_stall:236 reset:237 reset_short:238 lockstep_apb:239 apb_reads:230
 TB_BOND_REG_RUNS_bond_options_off := registers:241 reset:242
 $(foreach build,bond_layout bond_options_off,$(foreach run,$(TB_BOND_REG_RUNS_$(build)), \
   $(eval $(call tb_bond_test,$(build),$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run)))))))
