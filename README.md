@@ -160,9 +160,9 @@ top-level runs are listed as `test:seed` in
 `dv/tb/tests.mk`. Verilator's line coverage counts both outcomes of every `if`
 and of every conditional operator as branches.
 
-The bonded block's testbench (`dv/bond/README.rst`) has nineteen runs, listed
-in `dv/bond/tests.mk`: fifteen on the layout build, three on the options-off
-build at the layout size and one at full size. The fifteen layout runs share a
+The bonded block's testbench (`dv/bond/README.rst`) has twenty runs, listed
+in `dv/bond/tests.mk`: sixteen on the layout build, three on the options-off
+build at the layout size and one at full size. The sixteen layout runs share a
 Verilator model in which each `hv_fec_top` is a hierarchical block holding its
 stages as blocks, and they count line and branch coverage. The four others run
 in the simulator, where a model of their own would cost more than the runs. The
