@@ -302,7 +302,7 @@ slow corner and 3.125 ns.
 | mutants, 80 one-line faults | 78 killed, 2 waived as equivalent, none surviving (the twelve rows of the bonded block's shell were run on their own: 11 killed, 1 waived) | `make mutants` |
 | line and branch coverage of the shipped RTL (target: at least 90% of each, every cover point hit) | 99.57% of lines (1,157 of 1,162) and 99.59% of branches (725 of 728) from the unit tests, the shell's unit tests, the top-level runs of the layout and options-off builds and the bonded block's layout runs, 10 exclusions; 205 of 205 cover points hit, the lane test's owed-pair points and the top-level last-slot ECC points among them | `make coverage` |
 | CI on eight cores, clean clone, empty HOME (limit 120 minutes) | with the BCH codec: 1,648 s (27.5 minutes) and 11,634 CPU-seconds, 93 tests, every piece passed, with other work on the machine. Release 2.0 had taken 1,063 s and 7,483 CPU-seconds when it was named, and its commit took 1,740 s and 13,155 CPU-seconds on the same machine on the day the codec was measured, so the machine then gave about 1.7 times the CPU time per job | `bash .ci/run` |
-| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | with the BCH codec: 6,171 s (102.8 minutes) and 12,235 CPU-seconds: lint 787 s, elab 37 s, test 5,993 s (93 tests), formal 763 s, mutants 994 s and coverage 4 s, every piece passed, on an otherwise idle machine. This misses the aim. The codec's own pieces (its lint, design rules, tests, chained run and sixteen mutant rows) took 592 CPU-seconds measured alone, about five minutes on two cores, and the rest is the slower machine of the row above. Release 2.0 had taken 3,434 s (57.2 minutes) and 6,759 CPU-seconds when it was named | `taskset -c 0,1 bash .ci/run` |
+| CI on two cores (`taskset -c 0,1`), clean clone, empty HOME (aim: 75 minutes, limit 120 minutes) | with the BCH codec and its hold run: 3,024 s (50.4 minutes): lint 459 s, elab 20 s, test 2,931 s (94 tests), formal 331 s, mutants 491 s (96 rows, 94 killed, 2 waived) and coverage 1 s (lines 99.47%, branches 99.54%, 231 of 231 cover points), every piece passed, on an otherwise idle machine. The tree before the hold run and the bonded APB read run had taken 6,171 s (102.8 minutes) and 12,235 CPU-seconds on an earlier day, when the machine gave more CPU time per job (see the row above). Release 2.0 had taken 3,434 s (57.2 minutes) and 6,759 CPU-seconds when it was named | `taskset -c 0,1 bash .ci/run` |
 
 Layout runs at 48 symbols per slot and a maximum memory of 31, unit by unit
 (one `hv_stage` alone, the other units separately), from one config and SDC in
@@ -436,10 +436,6 @@ where the placer left them.
 Known issues, none of which corrupts data or hangs the block (details in
 `dv/known_issues.txt`):
 
-- Two-core CI took 102.8 minutes with the BCH codec, over the aim of 75 and
-  within the limit of 120. The codec adds about five minutes on two cores, and
-  release 2.0 alone took 1.7 times its recorded CPU time on the machine of that
-  day (see the CI rows of the results).
 - The BCH codec's closure is not done: `make coverage` counts its lines and
   branches (98.8% of its lines from its own tests) but does not yet require
   its cover points, no formal proof covers its buffer and record queues, and
